@@ -1,0 +1,165 @@
+Lubumbashi-TM architecture
+==========================
+
+Lubumbashi-TM has two independent datapaths that share one cell buffer. The uplink carries frames from the eight RU ports to the two DU ports, and the downlink carries frames from the DU ports to the RU ports. Each direction writes one 1,024-bit cell and reads one cell per cycle. Everything except the APB slave runs on the core clock.
+
+.. code-block:: text
+
+             uplink (RU 0..7 -> DU 8,9)              downlink (DU 8,9 -> RU 0..7)
+   lub_rx x8 -> lub_merge -> lub_cls -> lub_adm    lub_rx x2 -> lub_merge -> lub_cls -> lub_adm
+                                     \                                      /
+                          lub_alloc + lub_buf (16 single-port banks, shared)
+                                     /                                      \
+   lub_qm (uplink) -> lub_sched x2 -> lub_tx       lub_qm (downlink, multicast) -> lub_sched x8 -> lub_tx
+
+   lub_recfg (epochs, holds, flushes, partition)   lub_csr (APB4, registers, counters, histogram, interrupts)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - Unit
+     - Instances
+     - Function
+   * - lub_rx
+     - 10
+     - Frame checks, extraction of PCP and flow identifier, epoch latch at the first beat, packing of beats into cells.
+   * - lub_merge
+     - 2
+     - Per-port cell FIFOs and a round robin that passes one cell per cycle per direction.
+   * - lub_cls
+     - 1
+     - Flow table, CAM and PCP tables in two banks, one lookup pipeline per direction, and the staging engine.
+   * - lub_adm
+     - 1
+     - Admission of every cell against the buffer budgets, charge and release accounting, XOFF, partition carving. Its last stage takes a pointer, writes the buffer and reports the cell to the queue manager.
+   * - lub_alloc
+     - 1
+     - Free lists per bank with prefetch caches, two grants per cycle.
+   * - lub_buf
+     - 1
+     - Sixteen single-port banks of 1,024 cells, with the read-read conflict rule and a write holding register per direction.
+   * - lub_qm
+     - 2
+     - Frame assembly into chains, queues as lists of frames, head descriptors, discard list and walker, cell release, multicast copies and remap side lists.
+   * - lub_sched
+     - 10
+     - Strict priority, deficit round robin and shapers per egress port.
+   * - lub_tx
+     - 2
+     - Selected-frame FIFOs, the read engine of the direction, egress FIFOs and unpacking per port.
+   * - lub_recfg
+     - 1
+     - Epoch commit, crossing detection, replay trigger, holds, flushes and the partition load.
+   * - lub_csr
+     - 1
+     - APB4 slave and clock-domain bridge, register file, counters, histogram and interrupts.
+
+Unit interfaces
+---------------
+
+Every unit boundary is a valid and ready handshake, or an event that the receiver always takes. The types are packed structs of ``lub_pkg``.
+
+* lub_rx to lub_merge carries ``lub_cell_t`` cells. The header of every cell holds the ingress port, first and last flags, the byte count (1 to 128), the epoch latched at the frame's first beat and the classification fields. The last cell also holds the frame status, the frame length and the timestamp of the last beat. A bad frame ends with a last cell whose status is not OK, and that cell is never written to the buffer.
+* lub_cls passes every cell with ``lub_cls_res_t``, the classification of its frame, looked up at the first cell and held per ingress port for the rest.
+* lub_adm takes a pointer from lub_alloc, writes the cell to lub_buf and reports it to lub_qm as ``lub_cell_ev_t`` in one cycle. A frame that is dropped or bad produces one abort event at its last cell, and a kept frame produces its last cell with the abort flag clear, so every frame has exactly one outcome.
+* lub_qm offers the head frame of every queue (``lub_frame_t``) to the schedulers and the read engine, pops one frame per cycle per direction, answers chain-memory reads one cycle after the request, and frees every cell that the read engine reports as read.
+* lub_sched presents a selection for a queue whose head is valid in the same cycle. The read engine accepts at most one selection per cycle per direction and pops that queue's head in the same cycle.
+* The allocator's free count and the queue managers' held counts are registered with the same timing, so the free cells and the cells held by the two directions add up to 16,384 in every cycle, which the top level asserts.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Size
+     - Ports per cycle
+   * - cell buffer
+     - lub_buf
+     - 16 banks of 1,024 x 1,024 bits
+     - one access per bank
+   * - free links
+     - lub_alloc
+     - 16 x 1,024 x 10 bits
+     - one read and one write per bank
+   * - flow buckets
+     - lub_cls
+     - 2 directions x 2 banks x 256 x 4 entries
+     - one read (lookup) and one write (staging) per copy
+   * - chain
+     - lub_qm
+     - 2 directions x 2 copies x 16,384 x 17 bits
+     - one read and one write per copy
+   * - descriptor
+     - lub_qm
+     - 2 directions x 16,384 descriptors
+     - one read and one write
+   * - frame link
+     - lub_qm
+     - 2 directions x 16,384 x 14 bits
+     - one read and one write
+   * - copy descriptors
+     - lub_qm
+     - 8 ports x 1,024
+     - one read and one write per port
+   * - read counts
+     - lub_qm
+     - 16,384 x 3 bits
+     - one read-modify-write
+   * - counters
+     - lub_csr
+     - 380 x 64 bits
+     - one read and one write
+
+Every array over 4,096 bits is a RAM wrapper that synthesis maps to a macro.
+
+Merge FIFO depth
+----------------
+
+An RU port closes a cell every 16 beats, and a 129-byte frame closes its second cell one beat after its first. Eight RU ports that end 129-byte frames in the same cycles therefore close 16 cells in two cycles, and the merge, which passes one cell per cycle, takes the last of them 15 cycles later. Each port has at most two cells waiting in that case, plus one for a write held for a cycle in the buffer and one for a stalled lookup, so the FIFOs hold four cells. A DU port closes a cell at most every other cycle, and two DU ports at line rate need 0.49 cells per cycle, so four cells also suffice there.
+
+Throughput
+----------
+
+The worst frame size is 129 bytes, which needs two cells for 149 bytes on the wire. At 200 Gb/s per direction that is 336 million cells per second against 400 million cycles, so each direction has 16 % of its cell slots to spare. Discards and flushes use the walker's own chain-memory port and read no buffer data. A DU port at line rate needs one cell every 4.1 cycles, and the read engine can serve one port every other cycle because each cell read waits for the chain read that gives the next pointer.
+
+Residence-time budget
+---------------------
+
+The bound for a lossless frame is 40 cycles from its last beat in to its first beat out, plus the port time of the frames ahead of it (see the interface specification). The 40 cycles cover the worst path with nothing ahead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - rx close of the last cell and FIFO write
+     - 2
+   * - merge wait, eight RU ports closing 16 cells in two cycles
+     - 16
+   * - classification pipeline
+     - 3
+   * - admission
+     - 2
+   * - allocation, possible held write, buffer write
+     - 2
+   * - enqueue and head update
+     - 1
+   * - scheduler selection
+     - 2
+   * - start
+     - 1
+   * - read issue, possible retry, bank read
+     - 4
+   * - tx FIFO and first beat
+     - 2
+   * - total
+     - 35
+
+The remaining 5 cycles are margin.

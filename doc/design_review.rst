@@ -1,0 +1,99 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases numbered R1 to R5. The table keeps each fault they could show, its severity, the change made, and the test or run that covers it. A test named here is described in the verification plan, whose known-issues list says which of them do not yet pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An enqueue into a non-empty queue wrote the new descriptor and the tail's next link into one memory with one write port. With 64-byte frames that is 0.74 enqueues and 1.5 writes per cycle.
+     - lost frames or throughput
+     - A separate frame-link memory. The descriptor is written with the last cell and the link at enqueue.
+     - all_ports (64-byte bursts into one queue), assertion that no memory takes two writes in a cycle
+   * - 2
+     - One commit swaps flow X from queue 66 to 67 and flow Y from 67 to 66. With whole queues held, each waits for the other. A pair whose old and new queue are the same held itself, and unnamed lossless flows in a held queue missed their residence bound.
+     - hang, missed target
+     - No queue is held. New-epoch frames of a remapped flow wait on a side list of their hold, which is appended to the new queue when the old queues pass their fences. A pair with the same old and new queue makes no hold, and a flow with a pending hold cannot be remapped again (HOLD_PENDING).
+     - recfg_basic, protocol models
+   * - 3
+     - A multicast frame left the old-epoch count when it entered a fan-out FIFO, before its copies were linked, so a unicast frame of a remapped flow could overtake an old copy and staging could reopen while old copies still read the old bank.
+     - reorder
+     - No fan-out queue. Each RU port has its own copy memories and all copies are linked in the enqueue cycle.
+     - mcast_remap (planned)
+   * - 4
+     - A lossy multicast flood to eight ports filled the fan-out FIFO and copy pool, after which lossless multicast frames were dropped at their first cell without XOFF, and lossless copies waited behind many lossy ones.
+     - lossless loss, missed target
+     - Copies are linked in the enqueue cycle, and a refused lossy copy never blocks a lossless one.
+     - mcast_flood (planned)
+   * - 5
+     - A flush through the scheduler never selects a disabled or paused queue, so a drain hung. A discard walk that freed a multicast frame's cells while another member's copy was queued freed them twice, and a group whose only enabled member was drained leaked its cells.
+     - corruption, hang
+     - A flush splices the queue onto the discard list whatever its eligibility, and the walker has its own chain-memory port. A flushed copy only counts as a read. The copy count is fixed at the first cell, and a frame with no member is dropped.
+     - drain_port
+   * - 6
+     - A reservation grown from 500 to 1,500 was used at once while lossy queues held the pool's shared space, so the group took cells that other budgets owned, the free list ran dry and the merge stalled every port without XOFF.
+     - lossless loss, stall
+     - Admission uses the carved amount for a growth and the new value for a shrink.
+     - partition_change (planned)
+   * - 7
+     - A selected frame was treated as started. An idle RU port selected a lossy 9,216-byte frame one cycle before a lossless frame became eligible, and a 100G port kept ten small lossy frames selected ahead of a lossless one.
+     - missed target
+     - A frame starts when its first cell read is issued. Selected frames wait in a strict and an other FIFO per port, strict first, and strict selection is not gated by the look-ahead.
+     - residence
+   * - 8
+     - Eight RU ports ending 129-byte frames together close 16 cells in two cycles, so the last cell waits 15 cycles in the merge against 8 in the budget.
+     - missed target
+     - The budget gives the merge 16 cycles, 35 in total.
+     - residence (aligned 129-byte frames)
+   * - 9
+     - A drain of a port with 100 or more cells queued could not cross within 1,300 cycles while crossing included the flush.
+     - missed target
+     - Crossing is separate from the return of cells, and APPLIED_EPOCH waits for both. Both are measured.
+     - recfg_basic, drain_port
+   * - 10
+     - The last two free cells in one bank, or free cells only in a bank being read, could not be granted, and alternating reads of one bank could refuse writes for 144 cycles.
+     - missed target, ingress overflow
+     - One write holding register per direction, whose write takes its bank in the next cycle ahead of reads. Refill of one pointer per cycle per bank.
+     - alloc unit tests
+   * - 11
+     - After a register-domain reset the bridge could take a stale acknowledge for a new request.
+     - wrong register access
+     - A four-phase handshake in which each side is held idle while either domain is in reset.
+     - csr unit test, reset_reg_mid_access
+   * - 12
+     - An abort during a pending commit would undo entries of the bank in use.
+     - corruption
+     - Abort is refused while a commit is pending.
+     - cls and csr unit tests
+   * - R1
+     - A changed PCP entry, or a flow's first or last flow entry, moves frames that miss the flow table to another queue with no hold, so a lossless flow is reordered.
+     - reorder
+     - A changed PCP entry makes a hold keyed by port and PCP, and an added or removed flow entry takes the PCP fallback queue as its old or new queue.
+     - protocol models, recfg_pcp (planned)
+   * - R2
+     - A selected but unstarted lossless frame ignored a later pause, and a port drain missed it because it had left its queue, so its cells leaked.
+     - flow-control violation, leak
+     - Pause and enable are checked again when a frame starts. A selected frame of a disabled port or flushed queue is returned and its cells freed.
+     - pause_mid_frame, drain_port
+   * - R3
+     - A lossy multicast copy refused after the copy count was fixed left the read count short, so the frame's cells were never freed.
+     - leak
+     - The copies are decided at the first cell and the copy count is taken from the admitted members.
+     - mcast_flood (planned)
+   * - R4
+     - With the free cells all in one bank, both directions writing into it need more than one write per cycle, so a held cell could be overwritten.
+     - corruption
+     - Grants are steered by each bank's free-cell count so that free cells stay spread, and when they are truly concentrated the write path stalls instead of overwriting.
+     - alloc unit tests
+   * - R5
+     - After a core reset, the tail of an ingress frame cut by the reset was taken as a whole frame and forwarded.
+     - corruption
+     - After each core reset every ingress port discards beats up to and including the first tlast.
+     - reset_core_mid_traffic

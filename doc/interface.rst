@@ -1,0 +1,399 @@
+Lubumbashi-TM interface specification
+=====================================
+
+Lubumbashi-TM is a store-and-forward shared-buffer traffic manager for a 5G fronthaul aggregator. Eight 25GbE radio-unit (RU) ports and two 100GbE distributed-unit (DU) ports share a buffer of 16,384 cells of 128 bytes (2 MiB). Frames from the RU ports go up to the DU ports (uplink), and frames from the DU ports go down to the RU ports (downlink, the only direction with multicast). The block runs on one core clock of 400 MHz, and its registers sit on an APB4 port with a clock of its own.
+
+This document specifies what is seen at the ports and registers, completely enough for a model and tests to be written from it. The register map is in the section Registers, included at the end.
+
+Ports and numbering
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port index
+     - Role
+     - Stream width
+     - Ingress direction
+     - Egress queues
+   * - 0 to 7
+     - RU, 25GbE
+     - 64 bits
+     - uplink
+     - 0 to 63 (downlink)
+   * - 8 and 9
+     - DU, 100GbE
+     - 512 bits
+     - downlink
+     - 64 to 79 (uplink)
+
+Queue q belongs to egress port q / 8 and has egress priority q % 8. Each port owns eight queues.
+
+Top-level signals
+-----------------
+
+All stream, pause and XOFF signals are synchronous to ``clk_i``. Array signals carry one element per port, RU ports as ``ru_*[0..7]`` and DU ports as ``du_*[0..1]`` (port 8 + index).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 16 54
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - clk_i
+     - in
+     - 1
+     - Core clock, 400 MHz.
+   * - rst_ni
+     - in
+     - 1
+     - Core reset, active low, asynchronous assertion. Deassertion is synchronized inside.
+   * - ru_s_tdata_i, du_s_tdata_i
+     - in
+     - 64, 512
+     - Ingress data. tdata[7:0] is the first byte of the beat.
+   * - ru_s_tkeep_i, du_s_tkeep_i
+     - in
+     - 8, 64
+     - Ingress byte enables.
+   * - ru_s_tlast_i, du_s_tlast_i
+     - in
+     - 1
+     - Last beat of a frame.
+   * - ru_s_tuser_i, du_s_tuser_i
+     - in
+     - 1
+     - Bad frame, sampled with tlast.
+   * - ru_s_tvalid_i, du_s_tvalid_i
+     - in
+     - 1
+     - Ingress beat valid.
+   * - ru_s_tready_o, du_s_tready_o
+     - out
+     - 1
+     - Ingress beat accepted when high with tvalid.
+   * - ru_m_tdata_o, du_m_tdata_o
+     - out
+     - 64, 512
+     - Egress data.
+   * - ru_m_tkeep_o, du_m_tkeep_o
+     - out
+     - 8, 64
+     - Egress byte enables, all ones except on the last beat of a frame.
+   * - ru_m_tlast_o, du_m_tlast_o
+     - out
+     - 1
+     - Last beat of a frame.
+   * - ru_m_tuser_o, du_m_tuser_o
+     - out
+     - 16
+     - Residence time in core cycles on the first beat of each frame, zero on other beats.
+   * - ru_m_tvalid_o, du_m_tvalid_o
+     - out
+     - 1
+     - Egress beat valid.
+   * - ru_m_tready_i, du_m_tready_i
+     - in
+     - 1
+     - Egress beat taken by the MAC.
+   * - ru_pause_i, du_pause_i
+     - in
+     - 8
+     - Pause state from the MAC. Bit p set means egress priority p is paused by the link partner.
+   * - ru_xoff_o, du_xoff_o
+     - out
+     - 8
+     - Bit p requests the MAC to send PFC XOFF for ingress priority (class) p.
+   * - pclk_i
+     - in
+     - 1
+     - Register clock, asynchronous to clk_i, at most the core frequency.
+   * - presetn_i
+     - in
+     - 1
+     - Register-domain reset, active low.
+   * - psel_i, penable_i, pwrite_i, paddr_i[15:0], pwdata_i[31:0], pstrb_i[3:0], pprot_i[2:0]
+     - in
+     -
+     - APB4 request.
+   * - pready_o, prdata_o[31:0], pslverr_o
+     - out
+     -
+     - APB4 response.
+   * - irq_o
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Effect at 0
+   * - MCAST_EN
+     - 1
+     - Multicast logic and memories are removed. A frame classified to a multicast group is dropped.
+   * - SHAPER_EN
+     - 1
+     - Shapers are removed. Every queue and port is always within its rate.
+   * - HIST_EN
+     - 1
+     - The residence-time histogram is removed.
+
+The registers of a removed feature read as zero and ignore writes.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - core
+     - clk_i, 400 MHz
+     - rst_ni
+     - Every datapath unit, the register file, counters and tables.
+   * - register
+     - pclk_i
+     - presetn_i
+     - The APB4 slave and its half of the register bridge.
+
+Both resets are active low, asserted asynchronously and released through a synchronizer inside their domain. No port accepts a transfer while the logic behind it is in reset.
+
+A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. An egress frame cut by the reset ends without tlast, and the MAC must treat a core reset as an abort. After the reset the core runs an initialization pass of about 1,100 cycles. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
+
+A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration and counters untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after either reset ends is carried out normally once the block is ready.
+
+Ingress
+-------
+
+A frame is a sequence of beats ending with tlast. Lengths count every byte whose tkeep bit is set. A frame is bad when any of the following holds, and a bad frame is dropped and counted in RX_ERRORS of its port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Condition
+   * - tkeep
+     - A beat has tkeep zero or not contiguous from bit 0, or a beat other than the last does not have every tkeep bit set.
+   * - tuser
+     - tuser is set with tlast.
+   * - runt
+     - The frame is shorter than 64 bytes.
+   * - oversize
+     - The frame is longer than 9,216 bytes. The frame is closed as bad at the first beat that takes it past 9,216 bytes, and the rest of its beats are taken and dropped up to tlast.
+
+Ingress tready is low only during reset, initialization, or while the port's cell FIFO is full. The FIFOs are sized so that traffic within line rate never fills them.
+
+Each frame takes the current epoch (register EPOCH) at its first beat and keeps it. The classification fields are read from the first 128 bytes. The EtherType is at byte 12, or at byte 16 when bytes 12 and 13 hold the VLAN tag 0x8100, in which case the PCP is bits 7:5 of byte 14. An untagged frame takes the port's PORT_CFG.DEFAULT_PRIO as its PCP. When the (inner) EtherType equals FLOW_ETHERTYPE, the 16-bit flow identifier is read big-endian from the two bytes that start FLOW_OFFSET bytes after the end of the EtherType, so at byte 14 + FLOW_OFFSET untagged and 18 + FLOW_OFFSET tagged. With the reset values (0xAEFE and 4) this is the eAxC field of an eCPRI header. A frame whose EtherType differs, or that ends before the identifier, has no flow identifier.
+
+Classification
+--------------
+
+A frame is classified once, under the tables of its epoch. The key is ``{ingress port[3:0], flow identifier[15:0]}``, 20 bits. A frame with a flow identifier whose key is in the flow table takes that entry. Every other frame takes the PCP entry of its ingress port and PCP. An entry gives a destination kind (unicast queue, multicast group, or drop), a destination (queue 0 to 79 or group 0 to 63), a class (0 to 7) and a reservation group (0 to 15).
+
+The flow table holds 1,024 entries in 256 buckets of four ways, and an overflow CAM of 16 entries. The bucket of a key is
+
+.. code-block:: text
+
+   bucket[7:0] = key[7:0] ^ key[15:8] ^ {key[19:16], key[19:16]}
+
+so keys of one port collide when the two bytes of their identifiers have the same exclusive-or. A key is placed in its bucket while a way is free and in the CAM otherwise. Each of the tables (buckets, CAM and the ten PCP tables of eight entries) is held in two banks. A frame of epoch e uses bank e[0], and staging writes the bank of the next epoch. After reset the flow table is empty and every PCP entry is a drop with class equal to the PCP, so no frame is forwarded until software has staged and committed a destination.
+
+A frame is dropped at classification and counted in RX_DROPS when its destination is a drop, when a unicast queue is not one of the egress queues of its direction (0 to 63 for frames from DU ports, 64 to 79 for frames from RU ports), when its queue or, under its epoch, its ingress port is disabled, or when it is multicast and has no enabled member (always, with MCAST_EN at 0).
+
+Admission and buffer accounting
+-------------------------------
+
+The buffer is divided into four shared pools and one headroom region, whose sizes add up to at most 16,384 cells. Each queue belongs to a pool and has a static minimum carved from it. Each reservation group belongs to a pool and has a reservation carved from it. What is left of a pool is its shared space. Each ingress port-priority (port p, class c, index 8p + c) has a headroom limit carved from the headroom region. A class is lossless when its bit in LOSSLESS_CLASSES is set.
+
+Admission decides for every cell, in arrival order per direction, which budget it is charged to. A cell is charged to the first budget that has room, in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Budget
+     - Taken by
+     - Room when
+   * - 1
+     - queue minimum
+     - every class
+     - cells of the queue charged to its minimum < its minimum
+   * - 2
+     - group reservation
+     - lossless only
+     - cells of the group charged to its reservation < its reservation
+   * - 3
+     - pool shared space
+     - lossy only
+     - cells of the queue charged to shared space < alpha x free shared cells of the pool, and the pool has a free shared cell
+   * - 4
+     - port-priority headroom
+     - lossless only
+     - headroom cells of the port-priority < its headroom limit
+
+Alpha is 2^(ALPHA - 6) for the queue's code 0 to 9, so from 1/64 to 8, and the product is formed by shifting the free shared count. A cell with no budget is dropped with the rest of its frame. The cells of that frame already written are returned, and the frame is never enqueued. A dropped lossless frame is counted, and sets IRQ_STATUS.LOSSLESS_DROP. Each cell's charge is recorded with it, and the same charge is returned when the cell is read out or discarded.
+
+Lossless cells are never charged to shared space, so lossless occupancy never exceeds the minimums, reservations and headroom.
+
+Flow control
+------------
+
+Each lossless ingress port-priority keeps its occupancy (cells charged and not yet returned). Its XOFF output bit is set when the occupancy reaches the XOFF threshold of PP_THRESH or when any of its cells is charged to headroom. It is cleared when the occupancy is below the XON threshold and its headroom charge is zero. XOFF can change in the middle of a frame. The link partner finishes the frame it is sending, and the headroom absorbs it. A disabled port holds its XOFF outputs low.
+
+A pause-state bit set on an egress port stops new frames of that priority from being selected or started on the port. A frame already started is never cut.
+
+Queueing and egress
+-------------------
+
+A frame is stored whole before it is scheduled. It is enqueued in the cycle after its last cell is written, and frames of one queue leave in the order they were enqueued. Frames of one ingress port that go to one queue are enqueued in their arrival order, so per-flow order holds.
+
+Each egress port has its own scheduler over its eight queues. A queue is eligible when it holds a frame, its priority is not paused, it is enabled, the port is enabled, and (with SHAPER_EN) neither its shaper nor the port's shaper is negative. Queues with QUEUE_CFG.STRICT set are served first, highest priority first. The remaining queues share the port by byte-deficit round robin. A queue is served while its deficit is positive, and the head frame's length is subtracted when it is selected. When no eligible queue has a positive deficit, every queue's quantum is added to its deficit. Over a long window each backlogged queue therefore gets a share of the bytes proportional to its quantum.
+
+A token-bucket shaper adds its rate (bytes per cycle, 16 fraction bits) every cycle up to its burst, and subtracts the frame length plus the port's WIRE_OVERHEAD when a frame is selected. A rate of zero turns the shaper off.
+
+A frame is started when its first cell is read. A port selects further lower-class frames only while the beats it still has to send are below its look-ahead threshold, and lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A frame that has started is always sent whole.
+
+On egress, beats are sent back to back within a frame while the MAC takes them. tkeep is all ones except on the last beat. tuser carries on the first beat the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535.
+
+Residence time
+--------------
+
+Every lossless frame leaves within 40 cycles of its last beat in, plus the port time of the lossless frames ahead of it on its egress port and of one lower-class frame already started on that port when it was enqueued. The port time of a frame is its length plus 20 bytes of wire overhead at the port's line rate (7.8125 bytes per cycle for an RU port and 31.25 bytes per cycle for a DU port). The bound assumes a non-blocking egress sink and no pause.
+
+Multicast
+---------
+
+Downlink frames can go to a multicast group of RU ports (MC_GROUP registers, staged like the tables). The frame is stored once. Its copies are the members of its group that are enabled under the frame's epoch, fixed when its first cell is admitted. A frame with no such member is dropped. Each copy is queued on its member port in the queue of that port with the entry's class as priority (queue 8 p + class), and the cells are returned when the last copy has read them. The frame is charged once, to the queue of its lowest member port.
+
+Reconfiguration
+---------------
+
+Software changes tables and partitions while traffic runs, in three calls.
+
+stage
+   Write the entry and a STAGE command. For example, ``stage flow 0x0123 queue 5`` on port 0 writes STAGE_KEY = 0x0_0123, STAGE_DEST = 0x0000_0500 plus the class and group, and STAGE_CMD = 1, then polls STAGE_STATUS until BUSY is clear and checks ERROR. Staged entries go into the shadow bank and into a staging log of 32 entries. Staging an entry the log already holds updates its log row.
+
+commit
+   Write the mask of the ports whose tables or enables change to COMMIT, then poll COMMIT_STATUS until CHECKING is clear. With ERROR zero the commit is accepted and EPOCH holds the new epoch, for example ``commit ports 0x200`` returns epoch 7. Frames that start after the acceptance take the new epoch on every port. The staged port and queue enables, multicast groups and partition take effect with the commit.
+
+wait
+   Poll APPLIED_EPOCH until it is at or past the epoch in serial-number order (``wait 7``). It then holds that every named port has crossed (its ingress has no frame of an older epoch before the enqueue, and its egress is between frames) and every flush of the commit has returned its cells.
+
+A commit completes, and BUSY clears, when every frame that started under the old epoch has been enqueued or dropped and the staging log has been copied into the old bank. Staging is open again from then on. Each named port crosses within 1,300 cycles of the acceptance when the frames in progress arrive and leave at line rate. CROSS_TIME of each port reports the cycles it took.
+
+A staged flow or PCP entry whose destination changed gives a remap hold, so that the flow's order is kept. Frames of the flow with the new epoch wait on a side list until every frame of the flow enqueued to the old queue under the old epoch has left, and then move to the new queue in one step. Other flows in the old and new queues are never held.
+
+A disabled port drops new ingress frames at their first cell, holds its XOFF outputs low, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. After the wait on such a commit, with no other traffic, QUEUE_DEPTH reads zero and FREE_CELLS reads 16,384.
+
+Partition changes (POOL_SIZE, HEADROOM_REGION, RESV, QUEUE_MIN, PP_HEADROOM) are checked at commit and then carved as occupancy allows. A shrink takes effect for admission at once, and the old carve is held until the cells charged to it fall to the new value. A growth is carved only as the pool has free shared space, and admission uses the carved amount until it reaches the target. PART_PENDING, RESV_PENDING and QMIN_PENDING show the changes not yet complete.
+
+Error codes
+-----------
+
+.. list-table:: STAGE_STATUS.ERROR
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - OK
+     -
+   * - 1
+     - FULL
+     - The key's bucket and the CAM are full.
+   * - 2
+     - LOG_FULL
+     - The staging log holds 32 entries.
+   * - 3
+     - BUSY
+     - A commit is pending, so staging and abort are closed.
+   * - 4
+     - ARG
+     - The port is above 9, a PCP key has bits 15:3 set, or the destination is out of range.
+   * - 5
+     - ABSENT
+     - A removed flow entry is not in the table.
+
+A command that ends with an error changes nothing and sets IRQ_STATUS.STAGE_ERROR.
+
+.. list-table:: COMMIT_STATUS.ERROR
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - OK
+     - The commit was accepted.
+   * - 1
+     - BUSY
+     - The previous commit has not completed.
+   * - 2
+     - UNNAMED_PORT
+     - A staged entry belongs to an ingress port outside the mask.
+   * - 3
+     - OVERCOMMIT
+     - The staged partition does not fit. OVER is 1 for a pool (OVER_INDEX gives it), 2 for the headroom region and 3 for the buffer.
+   * - 4
+     - REMAP_FULL
+     - The remaps need more than 16 holds.
+   * - 5
+     - HOLD_PENDING
+     - A remapped flow still has a hold from an earlier commit.
+   * - 7
+     - STAGING
+     - A staging command is running.
+
+A refused commit changes nothing and sets IRQ_STATUS.COMMIT_ERROR.
+
+Requests that meet
+------------------
+
+Where two requests can meet on one address or resource, the outcome is as follows. Where the order is stated to be free, a model must accept either outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Stage or abort while a commit is pending
+     - Refused with stage error BUSY. Nothing changes.
+   * - Abort with an empty staging log
+     - Accepted, and nothing changes.
+   * - Two commits back to back
+     - The second is refused with BUSY unless the first has completed (COMMIT_STATUS.BUSY clear). An accepted second commit returns the next epoch.
+   * - A commit accepted in the cycle a frame's first beat is accepted
+     - The frame takes the old epoch. Frames whose first beat is accepted in a later cycle take the new one.
+   * - A frame lookup and a staging write or replay on one bucket
+     - They never meet, because a lookup reads the bank of its frame's epoch and staging and replay write the other bank.
+   * - APB read of a counter in the cycle it increments
+     - The read returns the value either before or after that increment, never a mix of the two. Which one is free.
+   * - Two ports ending frames in the same cycle
+     - Both frames are kept. Their order in a shared queue is free. Frames of one port keep their order.
+   * - Two egress reads of one buffer bank in one cycle
+     - The read for a lossless frame goes first, and a tie alternates between the directions. The other read is retried in the next cycle. Only the latency is visible, and it is within the residence-time budget.
+   * - A flush and an enqueue on the same queue in one cycle
+     - The flush takes every frame enqueued before that cycle. The frame enqueued in the same cycle stays queued, and is flushed by the next flush when the queue is still disabled.
+   * - A partition change and an admission in the same cycle
+     - The cell admitted in the commit's acceptance cycle is judged against the old partition, and later cells against the new targets and carves.
+   * - A pause change in the middle of a frame
+     - The frame on the wire is finished. A frame of that priority that is selected but not started waits while it is paused.
+   * - XOFF changing in the middle of an ingress frame
+     - The frame continues to be received, and its cells are charged to the port-priority's headroom when its other budgets are full.
+   * - An interrupt event in the cycle its status bit is cleared
+     - The bit stays set.
+   * - A cell freed in the cycle both writers take the last free cells
+     - Both writes are granted, and the freed cell is available in the next cycle.

@@ -1,0 +1,418 @@
+Registers
+=========
+
+The register port is a 32-bit APB4 slave on ``pclk_i``. Addresses are byte addresses on a 16-bit ``paddr_i``, and every register is one aligned 32-bit word. Reserved bits read as zero and ignore writes.
+
+Access rules
+------------
+
+* An access to an address that is not listed below completes with PSLVERR and reads zero.
+* A write to a read-only register completes with PSLVERR and changes nothing. A read of a write-only register returns zero without error.
+* Any access while the core is in reset or before STATUS.INIT_DONE is set completes with PSLVERR and has no effect.
+* PSTRB selects the bytes written in read-write registers. A write to a command register (STAGE_CMD, COMMIT) acts whatever its strobes. PPROT is ignored.
+* An access takes a few core and register clock cycles, because it crosses between the two clock domains. PREADY is held low until it completes, and accesses are carried out one at a time in the order they were issued.
+* Counters are 64 bits wide and wrap. A read of the low word latches the high word of the same counter, and the next read of the high word returns the latched value. The latch is shared by all counters, so the two reads must be back to back.
+* Registers marked *staged* hold a shadow value that takes effect only through a commit (see Reconfiguration). Reading them returns the shadow value.
+* With MCAST_EN, SHAPER_EN or HIST_EN at 0, the registers of that feature read as zero and ignore writes, without error.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4C55_4254
+     - Block identifier.
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - Register map version.
+   * - 0x0008
+     - BUILD
+     - RO
+     - by build
+     - [0] MCAST_EN, [1] SHAPER_EN, [2] HIST_EN.
+   * - 0x000C
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] STAGE_BUSY, [2] COMMIT_BUSY, [3] PART_PENDING.
+   * - 0x0010
+     - FREE_CELLS
+     - RO
+     - 16384
+     - [14:0] cells on no list and in no frame.
+   * - 0x0014
+     - CHARGED_CELLS
+     - RO
+     - 0
+     - [14:0] cells charged to a budget.
+   * - 0x0018
+     - CYCLE
+     - RO
+     - 0
+     - [31:0] free-running core cycle counter, the time base of the timestamps.
+   * - 0x0020
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] LOSSLESS_DROP, [1] STAGE_ERROR, [2] COMMIT_ERROR, [3] COMMIT_APPLIED. Writing one clears a bit. A bit set by an event in the cycle it is cleared stays set.
+   * - 0x0024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [3:0] enables of the IRQ_STATUS bits. ``irq_o`` is high while any enabled status bit is set.
+   * - 0x0030
+     - FLOW_ETHERTYPE
+     - RW
+     - 0xAEFE
+     - [15:0] EtherType that carries a flow identifier.
+   * - 0x0034
+     - LOSSLESS_CLASSES
+     - RW
+     - 0
+     - [7:0] bit c set makes class c lossless.
+   * - 0x0038
+     - HIST_BIN_WIDTH
+     - RW
+     - 4
+     - [15:0] width of a residence-time histogram bin in cycles, 0 read as 1.
+
+Staging and commit
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0100
+     - STAGE_KEY
+     - RW
+     - 0
+     - [19:16] ingress port, [15:0] flow identifier. For a PCP entry, [2:0] is the PCP and [15:3] must be zero.
+   * - 0x0104
+     - STAGE_DEST
+     - RW
+     - 0
+     - [1:0] KIND (0 unicast queue, 1 multicast group, 2 drop), [14:8] DEST (queue 0 to 79, or group 0 to 63), [18:16] CLASS, [23:20] RGROUP, [31] REMOVE (flow entries only).
+   * - 0x0108
+     - STAGE_CMD
+     - WO
+     - 0
+     - [1:0] 1 stage the flow entry, 2 stage the PCP entry, 3 abort all staged entries. The write starts the command.
+   * - 0x010C
+     - STAGE_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [7:4] ERROR of the last command (see Error codes), [13:8] LOG_COUNT.
+   * - 0x0110
+     - COMMIT
+     - WO
+     - 0
+     - [9:0] mask of the named ports. The write starts the commit checks.
+   * - 0x0114
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - [15:0] EPOCH returned by the last accepted commit, [19:16] ERROR of the last commit request, [22:20] OVER (what did not fit), [29:23] OVER_INDEX (pool index), [30] CHECKING (the result of the last request is not yet known), [31] BUSY (an accepted commit has not completed).
+   * - 0x0118
+     - EPOCH
+     - RO
+     - 0
+     - [15:0] current epoch, latched by every frame at its first beat.
+   * - 0x011C
+     - APPLIED_EPOCH
+     - RO
+     - 0
+     - [15:0] last epoch whose named ports have all crossed and whose flushes have returned their cells.
+   * - 0x0120
+     - PORT_ENABLE
+     - RW staged
+     - 0x3FF
+     - [9:0] port p enabled.
+   * - 0x0124
+     - QUEUE_ENABLE0
+     - RW staged
+     - 0xFFFF_FFFF
+     - [31:0] queues 0 to 31 enabled.
+   * - 0x0128
+     - QUEUE_ENABLE1
+     - RW staged
+     - 0xFFFF_FFFF
+     - [31:0] queues 32 to 63 enabled.
+   * - 0x012C
+     - QUEUE_ENABLE2
+     - RW staged
+     - 0x0000_FFFF
+     - [15:0] queues 64 to 79 enabled.
+   * - 0x0140 + 4p
+     - CROSS_TIME[p]
+     - RO
+     - 0xFFFF
+     - [15:0] cycles from the last accepted commit to the crossing of port p (p = 0 to 9), 0xFFFF while not crossed or not named.
+
+Partition
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0200 + 4k
+     - POOL_SIZE[k]
+     - RW staged
+     - 16384, 0, 0, 0
+     - [14:0] size of pool k (k = 0 to 3) in cells.
+   * - 0x0210
+     - HEADROOM_REGION
+     - RW staged
+     - 0
+     - [14:0] size of the headroom region in cells.
+   * - 0x0240 + 4g
+     - RESV[g]
+     - RW staged
+     - 0
+     - [14:0] reservation of group g (g = 0 to 15), [17:16] its pool.
+   * - 0x0280 + 4k
+     - POOL_USED[k]
+     - RO
+     - 0
+     - [14:0] cells charged to pool k (minimums, reservations and shared space).
+   * - 0x0290
+     - HEADROOM_USED
+     - RO
+     - 0
+     - [14:0] cells charged to headroom.
+   * - 0x0294
+     - PART_PENDING
+     - RO
+     - 0
+     - [0] a partition change is not yet fully carved.
+   * - 0x0298
+     - RESV_PENDING
+     - RO
+     - 0
+     - [15:0] group g reservation not yet at its target.
+   * - 0x02A0 + 4i
+     - QMIN_PENDING[i]
+     - RO
+     - 0
+     - Queue minimum of queue 32i + b not yet at its target (i = 0 to 2).
+   * - 0x02C0 + 4k
+     - POOL_WATERMARK[k]
+     - RW
+     - 0
+     - [14:0] highest POOL_USED[k] since the last write. A write clears it.
+
+Multicast groups
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0300 + 4g
+     - MC_GROUP[g]
+     - RW staged
+     - 0
+     - [7:0] member radio-unit ports of group g (g = 0 to 63).
+
+Port registers
+--------------
+
+Port p (0 to 9) has a block of 64 bytes at 0x1000 + 0x40 p.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - PORT_CFG
+     - RW
+     - 0x0014_0004
+     - [5:0] FLOW_OFFSET, [10:8] DEFAULT_PRIO, [23:16] WIRE_OVERHEAD in bytes.
+   * - 0x04
+     - PORT_SHAPER_RATE
+     - RW
+     - 0
+     - [23:0] bytes per cycle with 16 fraction bits, 0 turns the shaper off.
+   * - 0x08
+     - PORT_SHAPER_BURST
+     - RW
+     - 16384
+     - [19:0] bucket depth in bytes.
+   * - 0x0C
+     - PORT_XOFF
+     - RO
+     - 0
+     - [7:0] XOFF output of the port.
+   * - 0x10
+     - RX_FRAMES
+     - RO
+     - 0
+     - Counter: frames received, good or bad.
+   * - 0x18
+     - RX_BYTES
+     - RO
+     - 0
+     - Counter: bytes of the frames received.
+   * - 0x20
+     - RX_ERRORS
+     - RO
+     - 0
+     - Counter: bad frames (tuser, tkeep, runt, oversize) and discarded fragments after a reset.
+   * - 0x28
+     - RX_DROPS
+     - RO
+     - 0
+     - Counter: good frames dropped by admission or classification.
+   * - 0x30
+     - TX_FRAMES
+     - RO
+     - 0
+     - Counter: frames sent.
+   * - 0x38
+     - TX_BYTES
+     - RO
+     - 0
+     - Counter: bytes sent.
+
+Queue registers
+---------------
+
+Queue q (0 to 79) has a block of 64 bytes at 0x2000 + 0x40 q.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - QUEUE_CFG
+     - RW
+     - 0x0000_0060
+     - [0] STRICT, [7:4] ALPHA code a (alpha = 2^(a-6), codes 0 to 9).
+   * - 0x04
+     - QUEUE_QUANTUM
+     - RW
+     - 2048
+     - [15:0] deficit round-robin quantum in bytes.
+   * - 0x08
+     - QUEUE_SHAPER_RATE
+     - RW
+     - 0
+     - [23:0] bytes per cycle with 16 fraction bits, 0 turns the shaper off.
+   * - 0x0C
+     - QUEUE_SHAPER_BURST
+     - RW
+     - 16384
+     - [19:0] bucket depth in bytes.
+   * - 0x10
+     - QUEUE_MIN
+     - RW staged
+     - 0
+     - [14:0] static minimum in cells, [17:16] pool of the queue.
+   * - 0x14
+     - QUEUE_DEPTH
+     - RO
+     - 0
+     - [14:0] cells charged to the queue.
+   * - 0x18
+     - QUEUE_FRAMES
+     - RO
+     - 0
+     - [15:0] frames in the queue.
+   * - 0x1C
+     - QUEUE_WATERMARK
+     - RW
+     - 0
+     - [14:0] highest QUEUE_DEPTH since the last write. A write clears it.
+   * - 0x20
+     - ENQ_FRAMES
+     - RO
+     - 0
+     - Counter: frames enqueued.
+   * - 0x28
+     - DEQ_FRAMES
+     - RO
+     - 0
+     - Counter: frames sent or flushed.
+   * - 0x30
+     - DROP_FRAMES
+     - RO
+     - 0
+     - Counter: frames for the queue dropped by admission.
+   * - 0x38
+     - ENQ_BYTES
+     - RO
+     - 0
+     - Counter: bytes enqueued.
+
+Port-priority registers
+-----------------------
+
+Ingress port-priority i = 8 p + c (port p, class c) has a block of 16 bytes at 0x4000 + 0x10 i.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0
+     - PP_HEADROOM
+     - RW staged
+     - 0
+     - [14:0] headroom limit in cells.
+   * - 0x4
+     - PP_THRESH
+     - RW
+     - 0x0100_0200
+     - [14:0] XOFF threshold, [30:16] XON threshold, in cells.
+   * - 0x8
+     - PP_CELLS
+     - RO
+     - 0
+     - [14:0] lossless cells charged to the port-priority, [30:16] of which charged to headroom.
+
+Residence-time histogram
+------------------------
+
+Class c (0 to 7) has 16 bins at 0x5000 + 0x40 c + 4 b. Bin b counts the frames of the class whose residence time r satisfies b w <= r < (b + 1) w, with w = HIST_BIN_WIDTH, and bin 15 also counts every longer time. Bins are 32-bit, saturate at the maximum and are cleared by a write of any value.
