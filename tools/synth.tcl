@@ -1,0 +1,61 @@
+# usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR [NAME=VALUE ..]
+lassign $argv top file_list sdc out_dir
+set parameters [lrange $argv 4 end]
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# source list, as the simulators read -F files
+proc read_list {list_file} {
+  set dir [file dirname $list_file]
+  set handle [open $list_file]
+  set words [regsub -all -line {(//|#).*$} [read $handle] {}]
+  close $handle
+  set nested ""
+  foreach word $words {
+    if {$nested ne ""} {
+      read_list [expr {$nested eq "-F" ? [file join $dir $word] : $word}]
+      set nested ""
+    } elseif {$word in {-F -f}} {
+      set nested $word
+    } elseif {[string match +incdir+* $word]} {
+      foreach include [lrange [split $word +] 2 end] {
+        if {$include ne ""} { read_rtl -include [file join $dir $include] }
+      }
+    } elseif {[string match -G?* $word]} {
+      read_rtl -parameter [string range $word 2 end]
+    } elseif {[string match -D?* $word]} {
+      read_rtl -define [string range $word 2 end]
+    } else {
+      read_rtl [file join $dir $word]
+    }
+  }
+}
+
+# slow corner, registers first for the time unit, macros last
+foreach name {SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+              OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$name
+}
+foreach macro [lsort [glob $lib_dir/fake*.lib]] {
+  read_liberty $macro
+  read_rtl -blackbox [file rootname [file tail $macro]]
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+if {[info exists ::env(NUM_CORES)]} {
+  set_thread_count $::env(NUM_CORES)
+}
+
+foreach parameter $parameters {
+  read_rtl -parameter $parameter
+}
+read_rtl -top $top
+read_list $file_list
+set_reset_inputs {rst_ni presetn_i}
+read_sdc $sdc
+synthesize -effort medium
+
+file mkdir $out_dir
+report_results > $out_dir/$top.results.txt
+report_cell_usage > $out_dir/$top.cells.txt
+report_checks -path_count 20 > $out_dir/$top.paths.txt
+report_estimate > $out_dir/$top.estimate.txt
+write_netlist $out_dir/$top.v
