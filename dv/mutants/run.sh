@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Applies each row of mutants.tsv to its own copy of the tree under build/mutants/
+# and runs the row's test there. Only a failing test kills a mutant.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+table=dv/mutants/mutants.tsv
+jobs=${MUTANT_JOBS:-$(nproc)}
+rows=$(grep -v -P '^(#|id\t|\s*$)' "$table" 2> /dev/null)
+if [ -z "$rows" ]; then
+  echo "mutants: no mutant is drawn yet"
+  exit 0
+fi
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=build/mutants/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  # the row's line, or the one line that still holds its text
+  local target
+  target=$(OLD="$old" awk -v at="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]*(\/\/.*)?$/, "", text) }
+    text == ENVIRON["OLD"] { hits[++n] = FNR }
+    END { for (i = 1; i <= n; i++) if (hits[i] == at) { print at; exit } print n == 1 ? hits[1] : n ? "several" : "gone" }
+  ' "$copy/$file" 2> /dev/null)
+  case "$target" in
+    gone | "") echo "mutant $id: line gone, remove this row ($file:$line)"; return ;;
+    several) echo "mutant $id: error: its text stands on several lines, set the line ($file:$line)"; return ;;
+  esac
+  OLD="$old" NEW="$new" awk -v at="$target" 'FNR == at { indent = $0; sub(/[^ ].*/, "", indent); $0 = indent ENVIRON["NEW"] } { print }' \
+    "$root/$file" > "$copy/$file"
+
+  local result status
+  python3 "$copy/dv/run_tests.py" -j 1 --filter "^$test\$" > "$copy/runner.log" 2>&1
+  result=$(grep -P "^\w+ +\Q$test\E " "$copy/runner.log")
+  case "$result" in
+    PASS*) status="survived" ;;
+    FAIL*"build error"*) status="build error, remove this row" ;;
+    FAIL*timeout*) status="timed out, not a kill" ;;
+    FAIL*"exit "* | FAIL*"no pass line"*) status="killed" ;;
+    *) status="error: ${result:-test $test did not run}" ;;
+  esac
+  echo "mutant $id: $status ($file:$target, $test)"
+}
+
+mkdir -p build/mutants
+while IFS=$'\t' read -r id file line old new test; do
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" > "build/mutants/$id.result" &
+  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
+done <<< "$rows"
+wait
+
+killed=0
+other=0
+while IFS=$'\t' read -r id _; do
+  cat "build/mutants/$id.result"
+  if grep -q ": killed " "build/mutants/$id.result"; then killed=$((killed + 1)); else other=$((other + 1)); fi
+done <<< "$rows"
+echo "mutants: $killed killed, $other not killed"
+test "$other" -eq 0

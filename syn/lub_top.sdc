@@ -1,0 +1,50 @@
+# core and register clocks, 400 MHz at most (times in ps)
+set core_period 2500
+set apb_period 2500
+create_clock -name core_clk -period $core_period [get_ports clk_i]
+create_clock -name apb_clk -period $apb_period [get_ports pclk_i]
+set_clock_uncertainty 50 [all_clocks]
+
+# the two domains meet only through synchronizer wrappers
+set_clock_groups -asynchronous -group core_clk -group apb_clk
+
+# port timing as shares of the period
+proc ports_matching {ports patterns} {
+  set matching {}
+  foreach port $ports {
+    foreach pattern $patterns {
+      if {[string match $pattern [get_name $port]]} {
+        lappend matching $port
+        break
+      }
+    }
+  }
+  return $matching
+}
+set apb_names {presetn_i paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i* prdata_o* pready_o pslverr_o}
+set inputs [all_inputs -no_clocks]
+set apb_inputs [ports_matching $inputs $apb_names]
+set apb_outputs [ports_matching [all_outputs] $apb_names]
+set core_inputs {}
+foreach port $inputs {
+  if {$port ni $apb_inputs} { lappend core_inputs $port }
+}
+set core_outputs {}
+foreach port [all_outputs] {
+  if {$port ni $apb_outputs} { lappend core_outputs $port }
+}
+
+set_input_delay -max [expr {0.3 * $core_period}] -clock core_clk $core_inputs
+set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $core_inputs
+set_output_delay -max [expr {0.3 * $core_period}] -clock core_clk $core_outputs
+set_output_delay -min 0 -clock core_clk $core_outputs
+set_input_delay -max [expr {0.3 * $apb_period}] -clock apb_clk $apb_inputs
+set_input_delay -min [expr {0.05 * $apb_period}] -clock apb_clk $apb_inputs
+set_output_delay -max [expr {0.3 * $apb_period}] -clock apb_clk $apb_outputs
+set_output_delay -min 0 -clock apb_clk $apb_outputs
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2 [all_outputs]
+
+# resets are asserted asynchronously and released through the reset synchronizers
+set_false_path -from [get_ports {rst_ni presetn_i}]
