@@ -1,0 +1,12 @@
++incdir+../../../rtl
+../../../rtl/lub_pkg.sv
+../../../rtl/common/lub_fifo.sv
+../../../rtl/common/lub_rr_arb.sv
+../../../rtl/common/lub_ram_1r1w.sv
+../../../rtl/lub_qm_queues.sv
+../../../rtl/lub_qm_walker.sv
+../../../rtl/lub_qm_holds.sv
+../../../rtl/lub_qm.sv
+tb_qm_if.sv
+tb_qm_pkg.sv
+tb_qm.sv

@@ -1,0 +1,837 @@
+package tb_qm_pkg;
+  import lub_pkg::*;
+
+  typedef enum int {
+    CELL_FREE,
+    CELL_LIVE,
+    CELL_DISCARD,
+    CELL_READ
+  } cell_state_e;
+
+  typedef struct {
+    lub_port_t              port;
+    lub_epoch_t             epoch;
+    lub_queue_t             queue;
+    logic                   drop;
+    logic                   lossless;
+    logic [FRAME_LEN_W-1:0] len;
+  } done_t;
+
+  class qm_cfg;
+    int unsigned nq;
+    int unsigned queue_base;
+    int unsigned in_base;
+    int unsigned num_in;
+    int unsigned cells;
+    int unsigned cycles;
+  endclass
+
+  // a frame of the reference model, with the cells it was given
+  class qm_frame;
+    int                            port;
+    int                            queue;
+    int                            planned;
+    int                            abort_at;
+    lub_ptr_t                      cells    [$];
+    lub_budget_e                   budgets  [$];
+    lub_acct_t                     acct;
+    lub_epoch_t                    epoch;
+    logic        [       TS_W-1:0] ts;
+    logic        [     PRIO_W-1:0] pcp;
+    logic        [  FLOW_ID_W-1:0] flow_id;
+    logic                          flow_hit;
+    logic        [FRAME_LEN_W-1:0] len;
+    logic        [  NUM_HOLDS-1:0] matched;
+
+    function lub_desc_t desc();
+      lub_desc_t d;
+      d             = '0;
+      d.len         = len;
+      d.cells       = FRAME_CELLS_W'(cells.size());
+      d.acct        = acct;
+      d.key         = flow_key(lub_port_t'(port), flow_id);
+      d.flow_hit    = flow_hit;
+      d.epoch       = epoch;
+      d.last_budget = budgets[budgets.size()-1];
+      d.ts          = ts;
+      d.pcp         = pcp;
+      return d;
+    endfunction
+  endclass
+
+  // a popped frame walked by the stand-in read engine
+  class qm_reader;
+    qm_frame  frame;
+    int       idx;
+    lub_ptr_t cursor;
+    bit       waiting;
+  endclass
+
+  class qm_env;
+    virtual tb_qm_if bus;
+    qm_cfg           cfg;
+    int              errors;
+    int              cycle;
+
+    // allocator and cell states
+    lub_ptr_t        free_list     [            $];
+    cell_state_e     state         [           ];
+    lub_charge_t     charge        [           ];
+    int              held;
+
+    // ingress
+    qm_frame         building      [    NUM_PORTS];
+    qm_frame         enq_next;
+    bit              disc_next;
+    done_t           done_expect   [            $];
+    bit              traffic_on;
+    int              fixed_queue;
+    int              fixed_cells;
+    int              started;
+    int              start_limit;
+    int              stats[string];
+
+    // queues
+    qm_frame         queues        [NUM_DL_QUEUES] [$];
+    int unsigned     enq_count     [NUM_DL_QUEUES];
+    int unsigned     deq_count     [NUM_DL_QUEUES];
+    int              no_head       [NUM_DL_QUEUES];
+
+    // read engine, returns and flush
+    qm_reader        readers       [            $];
+    qm_reader        wait_reader;
+    lub_ptr_t        rel_expect    [            $];
+    int              rel_cycle     [            $];
+    qm_frame         to_return     [            $];
+    int              last_return;
+    bit              flush_active;
+    int              flush_queue;
+    int              flush_cycle;
+
+    // remap holds and their side lists
+    lub_hold_t       holds         [    NUM_HOLDS];
+    bit              released      [    NUM_HOLDS];
+    bit              pending       [    NUM_HOLDS];
+    bit              pending_next  [    NUM_HOLDS];
+    bit              dropped       [    NUM_HOLDS];
+    int              idle_since    [    NUM_HOLDS];
+    qm_frame         side          [    NUM_HOLDS] [$];
+    int              hold_rate;
+
+    // rates in percent per cycle
+    int              ev_rate;
+    int              abort_rate;
+    int              pop_rate;
+    int              flush_rate;
+    int              ret_rate;
+    int              max_cells;
+    int              pop_only;
+
+    function new(virtual tb_qm_if bus, qm_cfg cfg);
+      this.bus = bus;
+      this.cfg = cfg;
+      state = new[cfg.cells];
+      charge = new[cfg.cells];
+      for (int i = 0; i < int'(cfg.cells); i++) begin
+        state[i] = CELL_FREE;
+        free_list.push_back(lub_ptr_t'(i));
+      end
+      for (int q = 0; q < int'(NUM_DL_QUEUES); q++) begin
+        enq_count[q] = 0;
+        deq_count[q] = 0;
+        no_head[q]   = 0;
+      end
+      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+        holds[h] = '0;
+        released[h] = 1'b0;
+        pending[h] = 1'b0;
+        pending_next[h] = 1'b0;
+        dropped[h] = 1'b0;
+        idle_since[h] = 0;
+      end
+      fixed_queue = -1;
+      start_limit = -1;
+      pop_only = -1;
+      last_return = 0;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("cycle %0d: %s", cycle, text);
+    endfunction
+
+    function bit chance(int percent);
+      return $urandom_range(99) < percent;
+    endfunction
+
+    function int rand_queue();
+      if (fixed_queue >= 0) return fixed_queue;
+      if (chance(60)) return $urandom_range(2);
+      return $urandom_range(cfg.nq - 1);
+    endfunction
+
+    // idle values, with random payloads where valid is low
+    function void drive_idle();
+      lub_cell_ev_t ev;
+      lub_release_t rel;
+      lub_frame_t   ret;
+      ev                 = random_ev();
+      rel                = lub_release_t'({$urandom, $urandom});
+      ret                = random_frame();
+      bus.ev_valid       = 1'b0;
+      bus.ev             = ev;
+      bus.pop_valid      = 1'b0;
+      bus.pop_queue      = '0;
+      bus.chain_rd_valid = 1'b0;
+      bus.chain_rd_ptr   = lub_ptr_t'($urandom);
+      bus.rel_valid      = 1'b0;
+      bus.rel            = rel;
+      bus.ret_valid      = 1'b0;
+      bus.ret_frame      = ret;
+      for (int h = 0; h < int'(NUM_HOLDS); h++) bus.hold[h] = holds[h];
+      bus.hold_release = '0;
+      if (!flush_active) begin
+        bus.flush_valid = 1'b0;
+        bus.flush_queue = '0;
+      end
+    endfunction
+
+    function lub_cell_ev_t random_ev();
+      logic [$bits(lub_cell_ev_t)+31:0] bits;
+      bits = '0;
+      for (int i = 0; i < ($bits(lub_cell_ev_t) + 31) / 32; i++) begin
+        bits = (bits << 32) | ($bits(bits))'($urandom);
+      end
+      return lub_cell_ev_t'(bits[$bits(lub_cell_ev_t)-1:0]);
+    endfunction
+
+    function lub_frame_t random_frame();
+      logic [$bits(lub_frame_t)+31:0] bits;
+      bits = '0;
+      for (int i = 0; i < ($bits(lub_frame_t) + 31) / 32; i++) begin
+        bits = (bits << 32) | ($bits(bits))'($urandom);
+      end
+      return lub_frame_t'(bits[$bits(lub_frame_t)-1:0]);
+    endfunction
+
+    task reset();
+      flush_active = 1'b0;
+      drive_idle();
+      bus.rst_n = 1'b0;
+      repeat (4) @(negedge bus.clk);
+      bus.rst_n = 1'b1;
+      for (int i = 0; i < 4096 && !bus.init_done; i++) begin
+        @(negedge bus.clk);
+      end
+      if (!bus.init_done) fail("no init_done");
+    endtask
+
+    // one cycle: check what the design shows, then drive this cycle's inputs
+    task step();
+      @(negedge bus.clk);
+      cycle++;
+      check_outputs();
+      drive_idle();
+      act();
+    endtask
+
+    function void check_outputs();
+      if (bus.cells_held != lub_cnt_t'(held)) begin
+        fail($sformatf("cells_held %0d, model %0d", bus.cells_held, held));
+      end
+      for (int q = 0; q < int'(cfg.nq); q++) begin
+        if (bus.queue_frames[q] != 16'(queues[q].size())) begin
+          fail($sformatf(
+               "queue %0d holds %0d frames, model %0d", q, bus.queue_frames[q], queues[q].size()));
+        end
+        if (bus.enq_frames[q] != 16'(enq_count[q])) fail($sformatf("enq_frames of queue %0d", q));
+        if (bus.deq_frames[q] != 16'(deq_count[q])) fail($sformatf("deq_frames of queue %0d", q));
+        if (bus.head_valid[q]) begin
+          no_head[q] = 0;
+          if (queues[q].size() == 0) begin
+            fail($sformatf("queue %0d shows a head but is empty", q));
+          end else if (bus.head[q].first != queues[q][0].cells[0]) begin
+            fail($sformatf(
+                 "queue %0d head %0d, model %0d", q, bus.head[q].first, queues[q][0].cells[0]));
+          end else if (bus.head[q].desc != queues[q][0].desc()) begin
+            fail($sformatf(
+                 "queue %0d head descriptor %h, model %h", q, bus.head[q].desc, queues[q][0].desc()
+                 ));
+          end
+        end else if (queues[q].size() != 0) begin
+          no_head[q]++;
+          if (no_head[q] == 16) fail($sformatf("queue %0d has frames and no head", q));
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (bus.chg_valid[k] != bus.free_valid[k]) fail($sformatf("charge %0d without free", k));
+        if (bus.free_valid[k]) check_free(k, bus.free_ptr[k], bus.chg[k]);
+      end
+      if (rel_cycle.size() != 0 && rel_cycle[0] < cycle - 4) begin
+        fail($sformatf("cell %0d read and not freed", rel_expect[0]));
+        void'(rel_expect.pop_front());
+        void'(rel_cycle.pop_front());
+      end
+      check_done();
+      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+        bit parked;
+        parked = pending[h] || pending_next[h] || side[h].size() != 0;
+        if (bus.hold_parked[h] != parked) begin
+          fail($sformatf("hold %0d parked %0b, model %0b", h, bus.hold_parked[h], parked));
+        end
+      end
+    endfunction
+
+    function void check_free(int k, lub_ptr_t ptr, lub_charge_t chg);
+      if (int'(ptr) >= int'(cfg.cells)) begin
+        fail($sformatf("free of pointer %0d out of range", ptr));
+        return;
+      end
+      if (k == 0) begin
+        if (rel_expect.size() == 0 || rel_expect[0] != ptr) begin
+          fail($sformatf("release path freed %0d, expected the read cell", ptr));
+        end else begin
+          void'(rel_expect.pop_front());
+          void'(rel_cycle.pop_front());
+        end
+        if (state[ptr] != CELL_READ)
+          fail($sformatf("release path freed %0d in state %s", ptr, state[ptr].name()));
+      end else if (state[ptr] != CELL_DISCARD) begin
+        fail($sformatf("walker freed %0d in state %s", ptr, state[ptr].name()));
+      end
+      if (chg != charge[ptr]) begin
+        fail($sformatf("charge of %0d is %h, recorded %h", ptr, chg, charge[ptr]));
+      end
+      stats[k==0?"cells freed after reads" : "cells freed by the walker"]++;
+      state[ptr] = CELL_FREE;
+      free_list.push_back(ptr);
+      held--;
+    endfunction
+
+    function void check_done();
+      if (done_expect.size() == 0) begin
+        if (bus.done_valid) fail("frame outcome without a frame");
+        return;
+      end
+      if (!bus.done_valid) begin
+        fail("frame outcome missing");
+      end else begin
+        done_t expected;
+        expected = done_expect[0];
+        if (bus.done_port != expected.port || bus.done_epoch != expected.epoch
+            || bus.done_queue != expected.queue || bus.done_drop != expected.drop
+            || bus.done_lossless != expected.lossless || bus.done_len != expected.len) begin
+          fail($sformatf(
+               "outcome port %0d epoch %0d queue %0d drop %0b, model %0d %0d %0d %0b",
+               bus.done_port,
+               bus.done_epoch,
+               bus.done_queue,
+               bus.done_drop,
+               expected.port,
+               expected.epoch,
+               expected.queue,
+               expected.drop
+               ));
+        end
+      end
+      void'(done_expect.pop_front());
+    endfunction
+
+    function int first_hold(logic [NUM_HOLDS-1:0] holds_hit);
+      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+        if (holds_hit[h]) return h;
+      end
+      return -1;
+    endfunction
+
+    function void act();
+      bit outcome;
+      bit busy;
+      int h;
+      busy = 1'b0;
+      for (int i = 0; i < int'(NUM_HOLDS); i++) begin
+        pending[i] |= pending_next[i];
+        pending_next[i] = 1'b0;
+        if (dropped[i]) released[i] = 1'b0;
+        dropped[i] = 1'b0;
+        busy |= pending[i];
+      end
+      outcome = (enq_next != null) || disc_next;
+      if (bus.flush_ready != !(outcome || busy)) begin
+        fail($sformatf(
+             "flush_ready %0b with an outcome %0b and releases %0b", bus.flush_ready, outcome, busy
+             ));
+      end
+      disc_next = 1'b0;
+      if (enq_next != null) begin
+        logic [NUM_HOLDS-1:0] hit;
+        for (int i = 0; i < int'(NUM_HOLDS); i++) hit[i] = enq_next.matched[i] && !released[i];
+        h = first_hold(hit);
+        if (h >= 0) begin
+          side[h].push_back(enq_next);
+          stats["frames parked"]++;
+        end else begin
+          queues[enq_next.queue].push_back(enq_next);
+          enq_count[enq_next.queue]++;
+        end
+        enq_next = null;
+      end
+      h = -1;
+      for (int i = 0; i < int'(NUM_HOLDS) && h < 0; i++) begin
+        if (pending[i]) h = i;
+      end
+      if (!outcome && h >= 0) begin
+        int q;
+        q = int'(holds[h].new_queue) - int'(cfg.queue_base);
+        stats["side lists appended"]++;
+        while (side[h].size() != 0) begin
+          queues[q].push_back(side[h].pop_front());
+          enq_count[q]++;
+        end
+        pending[h]  = 1'b0;
+        released[h] = 1'b1;
+      end
+      read_engine();
+      pop();
+      flush();
+      give_back();
+      change_holds();
+      ingress();
+    endfunction
+
+    // start, release and end remap holds
+    function void change_holds();
+      int h;
+      h = $urandom_range(NUM_HOLDS - 1);
+      if (!holds[h].valid) begin
+        if (traffic_on && chance(
+                hold_rate
+            ) && cycle - idle_since[h] > 2 && side[h].size() == 0 && !pending[h] &&
+                !pending_next[h]) begin
+          lub_hold_t hold;
+          int port;
+          port = int'(cfg.in_base) + $urandom_range(cfg.num_in - 1);
+          hold.valid = 1'b1;
+          hold.pcp_hold = chance(30);
+          hold.key = flow_key(lub_port_t'(port), FLOW_ID_W'($urandom_range(3)));
+          hold.epoch = lub_epoch_t'($urandom_range(1));
+          hold.new_queue = lub_queue_t'(int'(cfg.queue_base) + rand_queue());
+          holds[h] = hold;
+          stats["holds"]++;
+        end
+      end else if (released[h]) begin
+        if (chance(20) || !traffic_on) begin
+          holds[h].valid = 1'b0;
+          dropped[h] = 1'b1;
+          idle_since[h] = cycle;
+        end
+      end else if (!pending[h] && !pending_next[h] && (chance(5) || !traffic_on)) begin
+        bus.hold_release[h] = 1'b1;
+        pending_next[h] = 1'b1;
+      end
+      for (int i = 0; i < int'(NUM_HOLDS); i++) bus.hold[i] = holds[i];
+    endfunction
+
+    function logic [NUM_HOLDS-1:0] hold_match(qm_frame f);
+      logic [NUM_HOLDS-1:0] hit;
+      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+        lub_hold_t hold;
+        bit same;
+        hold = holds[h];
+        if (hold.pcp_hold) begin
+          same = !f.flow_hit && hold.key[19:16] == lub_port_t'(f.port) && hold.key[2:0] == f.pcp;
+        end else begin
+          same = f.flow_hit && hold.key == {lub_port_t'(f.port), f.flow_id};
+        end
+        hit[h] = hold.valid && hold.epoch == f.epoch && same;
+      end
+      return hit;
+    endfunction
+
+    function void release_cell(qm_reader r, lub_budget_e budget);
+      lub_release_t rel;
+      rel.ptr = r.cursor;
+      rel.budget = budget;
+      rel.acct = r.frame.acct;
+      rel.mcast = 1'b0;
+      rel.last = (r.idx == r.frame.cells.size() - 1);
+      bus.rel_valid = 1'b1;
+      bus.rel = rel;
+      if (state[r.cursor] != CELL_LIVE) begin
+        fail($sformatf("read of cell %0d in state %s", r.cursor, state[r.cursor].name()));
+      end
+      state[r.cursor] = CELL_READ;
+      rel_expect.push_back(r.cursor);
+      rel_cycle.push_back(cycle);
+    endfunction
+
+    // walks each popped frame by chain reads and reports every cell read
+    function void read_engine();
+      qm_reader got;
+      got = null;
+      if (wait_reader != null) begin
+        qm_reader r;
+        lub_ptr_t expected_next;
+        r = wait_reader;
+        wait_reader = null;
+        expected_next = r.frame.cells[r.idx+1];
+        if (bus.chain_rd_data.next != expected_next || bus.chain_rd_data.budget != r.frame.budgets[r.idx])
+        begin
+          fail($sformatf(
+               "chain of %0d gives %0d/%0d, model %0d/%0d",
+               r.cursor,
+               bus.chain_rd_data.next,
+               bus.chain_rd_data.budget,
+               expected_next,
+               r.frame.budgets[r.idx]
+               ));
+        end
+        release_cell(r, bus.chain_rd_data.budget);
+        r.cursor = bus.chain_rd_data.next;
+        r.idx++;
+        r.waiting = 1'b0;
+        got = r;
+      end else begin
+        foreach (readers[i]) begin
+          if (readers[i].idx == readers[i].frame.cells.size() - 1 && chance(70)) begin
+            release_cell(readers[i], readers[i].frame.desc().last_budget);
+            readers.delete(i);
+            break;
+          end
+        end
+      end
+      if (chance(80)) begin
+        foreach (readers[i]) begin
+          qm_reader r;
+          r = readers[i];
+          if (r != got && !r.waiting && r.idx < r.frame.cells.size() - 1) begin
+            bus.chain_rd_valid = 1'b1;
+            bus.chain_rd_ptr = r.cursor;
+            r.waiting = 1'b1;
+            wait_reader = r;
+            break;
+          end
+        end
+      end
+    endfunction
+
+    function void pop();
+      int ready[$];
+      int q;
+      qm_frame f;
+      if (readers.size() >= 4 || !chance(pop_rate)) return;
+      for (int i = 0; i < int'(cfg.nq); i++) begin
+        if (bus.head_valid[i] && (pop_only < 0 || pop_only == i)) ready.push_back(i);
+      end
+      if (ready.size() == 0) return;
+      q = ready[$urandom_range(ready.size()-1)];
+      bus.pop_valid = 1'b1;
+      bus.pop_queue = 6'(q);
+      f = queues[q].pop_front();
+      deq_count[q]++;
+      stats["frames popped"]++;
+      if (chance(ret_rate) && to_return.size() == 0 && cycle - last_return > 16) begin
+        to_return.push_back(f);
+        last_return = cycle;
+      end else begin
+        qm_reader r;
+        r = new();
+        r.frame = f;
+        r.idx = 0;
+        r.cursor = bus.head[q].first;
+        r.waiting = 1'b0;
+        readers.push_back(r);
+      end
+    endfunction
+
+    function void discard(qm_frame f);
+      foreach (f.cells[i]) begin
+        if (state[f.cells[i]] != CELL_LIVE) begin
+          fail($sformatf("discard of cell %0d in state %s", f.cells[i], state[f.cells[i]].name()));
+        end
+        state[f.cells[i]] = CELL_DISCARD;
+      end
+    endfunction
+
+    function void flush();
+      if (!flush_active && chance(flush_rate)) begin
+        flush_active = 1'b1;
+        flush_queue  = rand_queue();
+      end
+      if (!flush_active) return;
+      bus.flush_valid = 1'b1;
+      bus.flush_queue = 6'(flush_queue);
+      if (bus.flush_ready) begin
+        stats["flushes"]++;
+        while (queues[flush_queue].size() != 0) begin
+          discard(queues[flush_queue].pop_front());
+          deq_count[flush_queue]++;
+          stats["frames flushed"]++;
+        end
+        flush_active = 1'b0;
+        flush_cycle  = cycle;
+      end
+    endfunction
+
+    function void give_back();
+      qm_frame f;
+      if (to_return.size() == 0 || !chance(50)) return;
+      f = to_return.pop_front();
+      stats["frames returned"]++;
+      bus.ret_valid = 1'b1;
+      bus.ret_frame = '{first: f.cells[0], desc: f.desc()};
+      discard(f);
+    endfunction
+
+    function void ingress();
+      int ports[$];
+      int port;
+      qm_frame f;
+      if (!chance(ev_rate)) return;
+      for (int i = 0; i < int'(cfg.num_in); i++) begin
+        int p;
+        p = int'(cfg.in_base) + i;
+        if (building[p] != null || (traffic_on && (start_limit < 0 || started < start_limit))) begin
+          ports.push_back(p);
+        end
+      end
+      if (ports.size() == 0) return;
+      port = ports[$urandom_range(ports.size()-1)];
+      if (building[port] == null) building[port] = new_frame(port);
+      f = building[port];
+      if (f.abort_at == f.cells.size() || free_list.size() == 0) begin
+        send_abort(f);
+      end else begin
+        send_cell(f);
+      end
+    endfunction
+
+    function qm_frame new_frame(int port);
+      qm_frame f;
+      f = new();
+      started++;
+      f.port = port;
+      f.queue = rand_queue();
+      f.planned = fixed_cells > 0 ? fixed_cells : $urandom_range(max_cells, 1);
+      f.abort_at = chance(abort_rate) ? $urandom_range(f.planned - 1) : -1;
+      f.acct = lub_acct_t'($urandom);
+      f.epoch = lub_epoch_t'($urandom_range(1));
+      f.ts = $urandom;
+      f.pcp = PRIO_W'($urandom);
+      f.flow_id = FLOW_ID_W'($urandom_range(3));
+      f.flow_hit = 1'($urandom);
+      f.len = FRAME_LEN_W'(f.planned * CELL_BYTES - $urandom_range(CELL_BYTES - 1));
+      return f;
+    endfunction
+
+    function void send_abort(qm_frame f);
+      lub_cell_ev_t ev;
+      done_t done;
+      ev = random_ev();
+      ev.abort = 1'b1;
+      ev.hdr.port = lub_port_t'(f.port);
+      ev.hdr.last = 1'b1;
+      ev.hdr.epoch = f.epoch;
+      ev.hdr.frame_len = f.len;
+      ev.res.dest.dest = lub_queue_t'(cfg.queue_base + f.queue);
+      ev.charge.acct = f.acct;
+      bus.ev_valid = 1'b1;
+      bus.ev = ev;
+      discard(f);
+      stats[f.cells.size()!=0?"frames aborted with cells" : "frames dropped"]++;
+      disc_next = (f.cells.size() != 0);
+      done.port = lub_port_t'(f.port);
+      done.epoch = f.epoch;
+      done.queue = ev.res.dest.dest;
+      done.drop = 1'b1;
+      done.lossless = f.acct.lossless;
+      done.len = f.len;
+      done_expect.push_back(done);
+      building[f.port] = null;
+    endfunction
+
+    function void send_cell(qm_frame f);
+      lub_cell_ev_t ev;
+      int pick;
+      lub_ptr_t ptr;
+      lub_budget_e budget;
+      bit last;
+      pick = $urandom_range(free_list.size() - 1);
+      ptr  = free_list[pick];
+      free_list.delete(pick);
+      if (state[ptr] != CELL_FREE) fail($sformatf("allocated cell %0d is not free", ptr));
+      budget = lub_budget_e'($urandom_range(4, 1));
+      last = (f.cells.size() == f.planned - 1);
+      ev = random_ev();
+      ev.abort = 1'b0;
+      ev.ptr = ptr;
+      ev.hdr.port = lub_port_t'(f.port);
+      ev.hdr.first = (f.cells.size() == 0);
+      ev.hdr.last = last;
+      ev.hdr.epoch = f.epoch;
+      ev.hdr.pcp = f.pcp;
+      ev.hdr.flow_id = f.flow_id;
+      ev.hdr.status = RX_OK;
+      if (last) begin
+        ev.hdr.frame_len = f.len;
+        ev.hdr.ts = f.ts;
+      end
+      ev.res.dest.kind = DEST_UNICAST;
+      ev.res.dest.dest = lub_queue_t'(cfg.queue_base + f.queue);
+      ev.res.flow_hit = f.flow_hit;
+      ev.charge.budget = budget;
+      ev.charge.acct = f.acct;
+      ev.members = '0;
+      bus.ev_valid = 1'b1;
+      bus.ev = ev;
+      state[ptr] = CELL_LIVE;
+      charge[ptr] = '{budget: budget, acct: f.acct};
+      held++;
+      f.cells.push_back(ptr);
+      f.budgets.push_back(budget);
+      if (last) begin
+        done_t done;
+        done.port = lub_port_t'(f.port);
+        done.epoch = f.epoch;
+        done.queue = ev.res.dest.dest;
+        done.drop = 1'b0;
+        done.lossless = f.acct.lossless;
+        done.len = f.len;
+        done_expect.push_back(done);
+        f.matched = hold_match(f);
+        enq_next = f;
+        building[f.port] = null;
+        stats["frames enqueued"]++;
+      end
+    endfunction
+
+    function void set_rates(int ev, int aborts, int pop, int flush, int ret, int cells);
+      ev_rate = ev;
+      abort_rate = aborts;
+      pop_rate = pop;
+      flush_rate = flush;
+      ret_rate = ret;
+      max_cells = cells;
+    endfunction
+
+    function bit quiet();
+      foreach (building[p]) begin
+        if (building[p] != null) return 1'b0;
+      end
+      for (int q = 0; q < int'(cfg.nq); q++) begin
+        if (queues[q].size() != 0) return 1'b0;
+      end
+      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+        if (holds[h].valid || pending[h] || pending_next[h] || side[h].size() != 0) return 1'b0;
+      end
+      return enq_next == null && readers.size() == 0 && to_return.size() == 0 && !flush_active
+          && held == 0 && bus.walker_idle;
+    endfunction
+
+    // stop new frames and empty everything, by pops and flushes
+    task drain(int flush_pct);
+      int limit;
+      traffic_on = 1'b0;
+      set_rates(60, abort_rate, 90, flush_pct, 0, max_cells);
+      limit = cycle + 40 * int'(cfg.cells) + 2000;
+      while (!quiet() && cycle < limit) step();
+      if (!quiet()) fail("the design did not drain");
+    endtask
+
+    // frames of one size into the fixed queue, from every ingress port
+    task fill(int frames, int cells);
+      int target;
+      target = started + frames;
+      start_limit = target;
+      fixed_cells = cells;
+      traffic_on = 1'b1;
+      set_rates(100, 0, 0, 0, 0, cells);
+      while (started < target) step();
+      traffic_on  = 1'b0;
+      start_limit = -1;
+      while (queues[fixed_queue].size() != frames) step();
+      set_rates(0, 0, 0, 0, 0, cells);
+      repeat (4) step();
+    endtask
+
+    // the same queue popped as fast as its head allows
+    task pop_rate_check();
+      int frames;
+      int start;
+      int popped;
+      frames = int'(cfg.cells) / 2;
+      if (frames > 200) frames = 200;
+      fixed_queue = 1;
+      fill(frames, 1);
+      pop_only = fixed_queue;
+      set_rates(0, 0, 100, 0, 0, 1);
+      start = cycle;
+      while (queues[fixed_queue].size() != 0 && cycle < start + 8 * frames) step();
+      popped = frames - queues[fixed_queue].size();
+      $display("pop rate: %0d frames of one queue in %0d cycles", popped, cycle - start);
+      if (popped != frames || cycle - start > 2 * frames + 4) begin
+        fail($sformatf("popped %0d of %0d frames in %0d cycles", popped, frames, cycle - start));
+      end
+      pop_only = -1;
+      fixed_queue = -1;
+      fixed_cells = 0;
+    endtask
+
+    // one flush of a long queue, then the cycles until the walker has freed it
+    task walker_rate_check();
+      int frames;
+      int start;
+      int cells;
+      frames = (int'(cfg.cells) - 8) / 4;
+      if (frames > 250) frames = 250;
+      cells = frames * 4;
+      fixed_queue = 2;
+      fill(frames, 4);
+      flush_queue  = fixed_queue;
+      flush_active = 1'b1;
+      while (flush_active) step();
+      start = flush_cycle;
+      while ((held != 0 || !bus.walker_idle) && cycle < start + 4 * cells + 100) step();
+      $display("walker rate: %0d cells freed in %0d cycles", cells, cycle - start);
+      if (held != 0 || (cycle - start) * 100 > cells * 115 + 2000) begin
+        fail($sformatf("walker freed %0d cells in %0d cycles", cells - held, cycle - start));
+      end
+      fixed_queue = -1;
+      fixed_cells = 0;
+    endtask
+
+    task run();
+      reset();
+      $display("reset done at cycle %0d", cycle);
+      traffic_on = 1'b1;
+      hold_rate  = 10;
+      set_rates(70, 15, 40, 2, 10, cfg.cells > 1024 ? 12 : 6);
+      repeat (cfg.cycles / 2) step();
+      set_rates(90, 5, 20, 1, 5, cfg.cells > 1024 ? 72 : 8);
+      repeat (cfg.cycles / 2) step();
+      drain(2);
+      $display("random traffic done at cycle %0d", cycle);
+      pop_rate_check();
+      drain(0);
+      walker_rate_check();
+      drain(0);
+      final_checks();
+      foreach (stats[name]) $display("%s: %0d", name, stats[name]);
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED with %0d errors", errors);
+      end
+    endtask
+
+    function void final_checks();
+      if (free_list.size() != int'(cfg.cells)) begin
+        fail($sformatf("%0d of %0d cells free at the end", free_list.size(), cfg.cells));
+      end
+      if (bus.cells_held != '0) fail("cells held at the end");
+      if (done_expect.size() != 0) fail("frame outcomes missing at the end");
+      if (!bus.walker_idle) fail("walker busy at the end");
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,550 @@
+`include "lub_assert.svh"
+
+module lub_qm
+  import lub_pkg::*;
+#(
+    parameter int unsigned NUM_OUT = NUM_DU,
+    parameter int unsigned QUEUE_BASE = NUM_DL_QUEUES,
+    parameter bit MCAST_EN = 1'b0,
+    parameter int unsigned CELLS = NUM_CELLS,
+    localparam int unsigned NQ = NUM_OUT * NUM_PRIOS,
+    localparam int unsigned LQ_W = $clog2(NQ)
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    output logic                                 init_done_o,
+    // cell events from admission
+    input  logic                                 ev_valid_i,
+    // the drop reason is counted by admission
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lub_cell_ev_t                         ev_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // queue heads
+    output logic         [         NQ-1:0]       head_valid_o,
+    output lub_frame_t   [         NQ-1:0]       head_o,
+    input  logic                                 pop_valid_i,
+    input  logic         [       LQ_W-1:0]       pop_queue_i,
+    // chain reads for the read engine, data one cycle later
+    input  logic                                 chain_rd_valid_i,
+    input  lub_ptr_t                             chain_rd_ptr_i,
+    output lub_chain_t                           chain_rd_data_o,
+    // cells read, and selected frames returned unsent
+    input  logic                                 rel_valid_i,
+    // the last-cell flag serves the read engine only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lub_release_t                         rel_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                 ret_valid_i,
+    input  lub_frame_t                           ret_frame_i,
+    // frees and charge returns, read path and walker
+    output logic         [            1:0]       free_valid_o,
+    output lub_ptr_t     [            1:0]       free_ptr_o,
+    output logic         [            1:0]       chg_valid_o,
+    output lub_charge_t  [            1:0]       chg_o,
+    // flush
+    input  logic                                 flush_valid_i,
+    input  logic         [       LQ_W-1:0]       flush_queue_i,
+    output logic                                 flush_ready_o,
+    output logic                                 walker_idle_o,
+    // remap holds
+    input  lub_hold_t    [  NUM_HOLDS-1:0]       hold_i,
+    input  logic         [  NUM_HOLDS-1:0]       hold_release_i,
+    output logic         [  NUM_HOLDS-1:0]       hold_parked_o,
+    // frame outcomes, enqueued or dropped
+    output logic                                 done_valid_o,
+    output lub_port_t                            done_port_o,
+    output lub_epoch_t                           done_epoch_o,
+    output lub_queue_t                           done_queue_o,
+    output logic                                 done_drop_o,
+    output logic                                 done_lossless_o,
+    output logic         [FRAME_LEN_W-1:0]       done_len_o,
+    // fences and status
+    output logic         [         NQ-1:0][15:0] enq_frames_o,
+    output logic         [         NQ-1:0][15:0] deq_frames_o,
+    output logic         [         NQ-1:0][15:0] queue_frames_o,
+    output lub_cnt_t                             cells_held_o
+);
+
+  // ingress ports of this direction
+  localparam bit DOWNLINK = (NUM_OUT == NUM_RU);
+  localparam int unsigned NUM_IN = DOWNLINK ? NUM_DU : NUM_RU;
+  localparam int unsigned IN_BASE = DOWNLINK ? NUM_RU : 0;
+  localparam int unsigned IN_W = $clog2(NUM_IN);
+  localparam int unsigned ADDR_W = $clog2(CELLS);
+  localparam int unsigned RET_DEPTH = 4 * NUM_OUT;
+
+  typedef struct packed {
+    lub_ptr_t                 first;
+    lub_ptr_t                 prev;
+    lub_budget_e              prev_budget;
+    logic [FRAME_CELLS_W-1:0] cells;
+    lub_acct_t                acct;
+    logic [NUM_RU-1:0]        members;
+  } assembly_t;
+
+  typedef enum logic [1:0] {
+    OUTCOME_NONE    = 2'd0,
+    OUTCOME_ENQUEUE = 2'd1,
+    OUTCOME_DISCARD = 2'd2,
+    OUTCOME_DROP    = 2'd3
+  } outcome_e;
+
+  // frame assembly per ingress port
+  logic      [NUM_IN-1:0] open_q;
+  assembly_t [NUM_IN-1:0] assembly_q;
+  assembly_t              assembly;
+  assembly_t              assembly_next;
+  logic                   open;
+  logic                   open_next;
+  logic      [  IN_W-1:0] in_idx;
+  logic                   cell_write;
+  logic                   frame_end;
+  logic                   abort_cells;
+
+  assign in_idx      = IN_W'(ev_i.hdr.port - lub_port_t'(IN_BASE));
+  assign assembly    = assembly_q[in_idx];
+  assign open        = open_q[in_idx];
+  assign cell_write  = ev_valid_i && !ev_i.abort;
+  assign frame_end   = cell_write && ev_i.hdr.last;
+  assign abort_cells = ev_valid_i && ev_i.abort && open;
+
+  always_comb begin
+    assembly_next = assembly;
+    open_next     = open;
+    if (cell_write) begin
+      if (ev_i.hdr.first) begin
+        assembly_next.first   = ev_i.ptr;
+        assembly_next.cells   = FRAME_CELLS_W'(1);
+        assembly_next.acct    = ev_i.charge.acct;
+        assembly_next.members = ev_i.members;
+      end else begin
+        assembly_next.cells = assembly.cells + FRAME_CELLS_W'(1);
+      end
+      assembly_next.prev        = ev_i.ptr;
+      assembly_next.prev_budget = ev_i.charge.budget;
+      open_next                 = !ev_i.hdr.last;
+    end
+    if (ev_i.abort) begin
+      open_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (ev_valid_i) begin
+      open_q[in_idx] <= open_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ev_valid_i) begin
+      assembly_q[in_idx] <= assembly_next;
+    end
+  end
+
+  // chain memory, one copy for the read engine and one for the walker
+  logic       chain_wr;
+  lub_chain_t chain_wr_data;
+  logic       walk_chain_rd;
+  lub_ptr_t   walk_chain_ptr;
+  lub_chain_t walk_chain_data;
+
+  assign chain_wr      = cell_write && !ev_i.hdr.first;
+  assign chain_wr_data = '{next: ev_i.ptr, budget: assembly.prev_budget};
+
+  lub_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH($bits(lub_chain_t))
+  ) u_chain_read (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (chain_wr),
+      .wr_addr_i(assembly.prev[ADDR_W-1:0]),
+      .wr_data_i(chain_wr_data),
+      .rd_en_i  (chain_rd_valid_i),
+      .rd_addr_i(chain_rd_ptr_i[ADDR_W-1:0]),
+      .rd_data_o(chain_rd_data_o)
+  );
+
+  lub_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH($bits(lub_chain_t))
+  ) u_chain_walk (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (chain_wr),
+      .wr_addr_i(assembly.prev[ADDR_W-1:0]),
+      .wr_data_i(chain_wr_data),
+      .rd_en_i  (walk_chain_rd),
+      .rd_addr_i(walk_chain_ptr[ADDR_W-1:0]),
+      .rd_data_o(walk_chain_data)
+  );
+
+  // descriptor, written with the last cell or the abort
+  logic      desc_wr;
+  lub_ptr_t  desc_wr_ptr;
+  lub_desc_t desc_new;
+  lub_desc_t desc_rd_data;
+
+  assign desc_wr     = frame_end || abort_cells;
+  assign desc_wr_ptr = (cell_write && ev_i.hdr.first) ? ev_i.ptr : assembly.first;
+
+  always_comb begin
+    desc_new             = '0;
+    desc_new.len         = ev_i.hdr.frame_len;
+    desc_new.cells       = assembly_next.cells;
+    desc_new.acct        = assembly_next.acct;
+    desc_new.key         = flow_key(ev_i.hdr.port, ev_i.hdr.flow_id);
+    desc_new.flow_hit    = ev_i.res.flow_hit;
+    desc_new.epoch       = ev_i.hdr.epoch;
+    desc_new.last_budget = assembly_next.prev_budget;
+    desc_new.ts          = ev_i.hdr.ts;
+    desc_new.pcp         = ev_i.hdr.pcp;
+    desc_new.members     = assembly_next.members;
+    if (ev_i.abort && !open) begin
+      desc_new.acct = ev_i.charge.acct;
+    end
+  end
+
+  // descriptor and frame-link reads, head refills before the walker
+  logic     queue_rd;
+  lub_ptr_t queue_rd_ptr;
+  logic     walk_rd;
+  lub_ptr_t walk_rd_ptr;
+  logic     frame_rd;
+  lub_ptr_t frame_rd_ptr;
+
+  assign frame_rd     = queue_rd || walk_rd;
+  assign frame_rd_ptr = queue_rd ? queue_rd_ptr : walk_rd_ptr;
+
+  lub_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH($bits(lub_desc_t))
+  ) u_desc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (desc_wr),
+      .wr_addr_i(desc_wr_ptr[ADDR_W-1:0]),
+      .wr_data_i(desc_new),
+      .rd_en_i  (frame_rd),
+      .rd_addr_i(frame_rd_ptr[ADDR_W-1:0]),
+      .rd_data_o(desc_rd_data)
+  );
+
+  // frame links, written at enqueue, park, discard and splice
+  logic     queue_link_wr;
+  lub_ptr_t queue_link_ptr;
+  lub_ptr_t queue_link_next;
+  logic     walk_link_wr;
+  lub_ptr_t walk_link_ptr;
+  lub_ptr_t walk_link_next;
+  logic     park_link_wr;
+  lub_ptr_t park_link_ptr;
+  lub_ptr_t park_link_next;
+  logic     link_wr;
+  lub_ptr_t link_wr_ptr;
+  lub_ptr_t link_wr_next;
+  lub_ptr_t link_rd_data;
+
+  always_comb begin
+    link_wr      = queue_link_wr || walk_link_wr || park_link_wr;
+    link_wr_ptr  = walk_link_ptr;
+    link_wr_next = walk_link_next;
+    if (queue_link_wr) begin
+      link_wr_ptr  = queue_link_ptr;
+      link_wr_next = queue_link_next;
+    end
+    if (park_link_wr) begin
+      link_wr_ptr  = park_link_ptr;
+      link_wr_next = park_link_next;
+    end
+  end
+
+  lub_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH(PTR_W)
+  ) u_link (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (link_wr),
+      .wr_addr_i(link_wr_ptr[ADDR_W-1:0]),
+      .wr_data_i(link_wr_next),
+      .rd_en_i  (frame_rd),
+      .rd_addr_i(frame_rd_ptr[ADDR_W-1:0]),
+      .rd_data_o(link_rd_data)
+  );
+
+  // remap holds, matched at the last cell
+  logic       [NUM_HOLDS-1:0] hold_match;
+  logic       [NUM_HOLDS-1:0] out_match_q;
+  logic                       park;
+  logic                       link_free;
+  logic                       holds_busy;
+  logic                       append;
+  logic       [     LQ_W-1:0] append_queue;
+  lub_ptr_t                   append_head;
+  lub_ptr_t                   append_tail;
+  lub_cnt_t                   append_frames;
+
+  // outcome stage, the cycle after the last cell or the abort
+  outcome_e                   outcome_q;
+  outcome_e                   outcome_d;
+  logic       [     LQ_W-1:0] out_queue_q;
+  lub_frame_t                 out_frame_q;
+  lub_port_t                  out_port_q;
+  lub_queue_t                 out_dest_q;
+
+  always_comb begin
+    outcome_d = OUTCOME_NONE;
+    if (frame_end && (ev_i.res.dest.kind == DEST_UNICAST)) begin
+      outcome_d = OUTCOME_ENQUEUE;
+    end else if (frame_end) begin
+      // without copy lists a multicast frame is discarded whole and reported as a drop
+      outcome_d = OUTCOME_DISCARD;
+    end else if (abort_cells) begin
+      outcome_d = OUTCOME_DISCARD;
+    end else if (ev_valid_i && ev_i.abort) begin
+      outcome_d = OUTCOME_DROP;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outcome_q <= OUTCOME_NONE;
+    end else begin
+      outcome_q <= outcome_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (outcome_d != OUTCOME_NONE) begin
+      out_queue_q       <= LQ_W'(ev_i.res.dest.dest - lub_queue_t'(QUEUE_BASE));
+      out_frame_q.first <= desc_wr_ptr;
+      out_frame_q.desc  <= desc_new;
+      out_port_q        <= ev_i.hdr.port;
+      out_dest_q        <= ev_i.res.dest.dest;
+      out_match_q       <= hold_match;
+    end
+  end
+
+  assign done_valid_o    = (outcome_q != OUTCOME_NONE);
+  assign done_port_o     = out_port_q;
+  assign done_epoch_o    = out_frame_q.desc.epoch;
+  assign done_queue_o    = out_dest_q;
+  assign done_drop_o     = (outcome_q != OUTCOME_ENQUEUE);
+  assign link_free       = (outcome_q == OUTCOME_NONE) || (outcome_q == OUTCOME_DROP);
+  assign done_lossless_o = out_frame_q.desc.acct.lossless;
+  assign done_len_o      = out_frame_q.desc.len;
+
+  lub_qm_holds #(
+      .NQ        (NQ),
+      .QUEUE_BASE(QUEUE_BASE)
+  ) u_holds (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hold_i          (hold_i),
+      .hold_release_i  (hold_release_i),
+      .hold_parked_o   (hold_parked_o),
+      .match_port_i    (ev_i.hdr.port),
+      .match_pcp_i     (ev_i.hdr.pcp),
+      .match_flow_id_i (ev_i.hdr.flow_id),
+      .match_flow_hit_i(ev_i.res.flow_hit),
+      .match_epoch_i   (ev_i.hdr.epoch),
+      .match_o         (hold_match),
+      .park_check_i    (outcome_q == OUTCOME_ENQUEUE),
+      .park_match_i    (out_match_q),
+      .park_ptr_i      (out_frame_q.first),
+      .park_o          (park),
+      .link_wr_valid_o (park_link_wr),
+      .link_wr_ptr_o   (park_link_ptr),
+      .link_wr_next_o  (park_link_next),
+      .link_free_i     (link_free),
+      .append_valid_o  (append),
+      .append_queue_o  (append_queue),
+      .append_head_o   (append_head),
+      .append_tail_o   (append_tail),
+      .append_frames_o (append_frames),
+      .busy_o          (holds_busy)
+  );
+
+  // enqueue of the outcome, or of a released side list
+  logic                  enq;
+  logic       [LQ_W-1:0] enq_queue;
+  lub_frame_t            enq_frame;
+  logic                  enq_has_desc;
+  lub_ptr_t              enq_tail;
+  lub_cnt_t              enq_frames;
+
+  always_comb begin
+    enq          = append;
+    enq_queue    = append_queue;
+    enq_frame    = out_frame_q;
+    enq_has_desc = 1'b0;
+    enq_tail     = append_tail;
+    enq_frames   = append_frames;
+    if (append) begin
+      enq_frame.first = append_head;
+    end
+    if ((outcome_q == OUTCOME_ENQUEUE) && !park) begin
+      enq          = 1'b1;
+      enq_queue    = out_queue_q;
+      enq_has_desc = 1'b1;
+      enq_tail     = out_frame_q.first;
+      enq_frames   = lub_cnt_t'(1);
+    end
+  end
+
+  // a flush waits for a cycle in which nothing else writes a frame link
+  logic flush;
+
+  assign flush_ready_o = link_free && !holds_busy;
+  assign flush         = flush_valid_i && flush_ready_o;
+
+  // queues
+  logic     splice_valid;
+  lub_ptr_t splice_head;
+  lub_ptr_t splice_tail;
+
+  lub_qm_queues #(
+      .NQ(NQ)
+  ) u_queues (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enq_valid_i    (enq),
+      .enq_queue_i    (enq_queue),
+      .enq_frame_i    (enq_frame),
+      .enq_has_desc_i (enq_has_desc),
+      .enq_tail_i     (enq_tail),
+      .enq_frames_i   (enq_frames),
+      .head_valid_o   (head_valid_o),
+      .head_o         (head_o),
+      .pop_valid_i    (pop_valid_i),
+      .pop_queue_i    (pop_queue_i),
+      .flush_i        (flush),
+      .flush_queue_i  (flush_queue_i),
+      .splice_valid_o (splice_valid),
+      .splice_head_o  (splice_head),
+      .splice_tail_o  (splice_tail),
+      .rd_valid_o     (queue_rd),
+      .rd_ptr_o       (queue_rd_ptr),
+      .desc_rd_i      (desc_rd_data),
+      .link_rd_i      (link_rd_data),
+      .link_wr_valid_o(queue_link_wr),
+      .link_wr_ptr_o  (queue_link_ptr),
+      .link_wr_next_o (queue_link_next),
+      .enq_frames_o   (enq_frames_o),
+      .deq_frames_o   (deq_frames_o),
+      .queue_frames_o (queue_frames_o)
+  );
+
+  // discard walker
+  lub_qm_walker #(
+      .RET_DEPTH(RET_DEPTH)
+  ) u_walker (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .discard_valid_i (outcome_q == OUTCOME_DISCARD),
+      .discard_ptr_i   (out_frame_q.first),
+      .splice_valid_i  (splice_valid),
+      .splice_head_i   (splice_head),
+      .splice_tail_i   (splice_tail),
+      .ret_valid_i     (ret_valid_i),
+      .ret_frame_i     (ret_frame_i),
+      .rd_busy_i       (queue_rd),
+      .rd_valid_o      (walk_rd),
+      .rd_ptr_o        (walk_rd_ptr),
+      .desc_rd_i       (desc_rd_data),
+      .link_rd_i       (link_rd_data),
+      .link_wr_valid_o (walk_link_wr),
+      .link_wr_ptr_o   (walk_link_ptr),
+      .link_wr_next_o  (walk_link_next),
+      .chain_rd_valid_o(walk_chain_rd),
+      .chain_rd_ptr_o  (walk_chain_ptr),
+      .chain_rd_i      (walk_chain_data),
+      .free_valid_o    (free_valid_o[1]),
+      .free_ptr_o      (free_ptr_o[1]),
+      .chg_valid_o     (chg_valid_o[1]),
+      .chg_o           (chg_o[1]),
+      .idle_o          (walker_idle_o)
+  );
+
+  // release of cells read
+  logic        rel_valid_q;
+  lub_ptr_t    rel_ptr_q;
+  lub_charge_t rel_charge_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_q <= 1'b0;
+    end else begin
+      rel_valid_q <= rel_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rel_valid_i) begin
+      rel_ptr_q    <= rel_i.ptr;
+      rel_charge_q <= '{budget: rel_i.budget, acct: rel_i.acct};
+    end
+  end
+
+  assign free_valid_o[0] = rel_valid_q;
+  assign free_ptr_o[0]   = rel_ptr_q;
+  assign chg_valid_o[0]  = rel_valid_q;
+  assign chg_o[0]        = rel_charge_q;
+
+  // cells held
+  lub_cnt_t cells_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cells_held_q <= '0;
+    end else begin
+      cells_held_q <= cells_held_q + lub_cnt_t'(cell_write) - lub_cnt_t'(free_valid_o[0])
+          - lub_cnt_t'(free_valid_o[1]);
+    end
+  end
+
+  assign cells_held_o = cells_held_q;
+
+  // no memory needs clearing
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  `LUB_ASSERT(
+      EventPortInRange,
+      ev_valid_i |-> (lub_port_t'(ev_i.hdr.port - lub_port_t'(IN_BASE)) < lub_port_t'(NUM_IN)))
+  `LUB_ASSERT(CellPtrInRange, cell_write |-> (32'(ev_i.ptr) < CELLS))
+  `LUB_ASSERT(FirstCellOpensFrame, cell_write |-> (ev_i.hdr.first == !open))
+  `LUB_ASSERT(
+      UnicastQueueInRange,
+      frame_end && (ev_i.res.dest.kind != DEST_MCAST) |-> (ev_i.res.dest.kind == DEST_UNICAST) && (lub_queue_t'(ev_i.res.dest.dest - lub_queue_t'(QUEUE_BASE)) < lub_queue_t'(NQ)))
+  `LUB_ASSERT(UnicastRelease, rel_valid_i |-> !rel_i.mcast)
+  `LUB_ASSERT(ChainReadInRange, chain_rd_valid_i |-> (32'(chain_rd_ptr_i) < CELLS))
+  `LUB_ASSERT(ChainWriteInRange, chain_wr |-> (32'(assembly.prev) < CELLS))
+  `LUB_ASSERT(WalkReadInRange, walk_chain_rd |-> (32'(walk_chain_ptr) < CELLS))
+  `LUB_ASSERT(FrameReadInRange, frame_rd |-> (32'(frame_rd_ptr) < CELLS))
+  `LUB_ASSERT(LinkWriteInRange, link_wr |-> (32'(link_wr_ptr) < CELLS))
+  `LUB_ASSERT(DescWriteInRange, desc_wr |-> (32'(desc_wr_ptr) < CELLS))
+  `LUB_ASSERT(OneFrameRead, !(queue_rd && walk_rd))
+  `LUB_ASSERT(OneLinkWrite, $onehot0({queue_link_wr, walk_link_wr, park_link_wr}))
+  `LUB_ASSERT(OneEnqueue, !(append && (outcome_q == OUTCOME_ENQUEUE)))
+
+  if (!MCAST_EN) begin : g_unicast_only
+    `LUB_ASSERT(NoMulticast, !(frame_end && (ev_i.res.dest.kind == DEST_MCAST)))
+  end
+  `LUB_ASSERT(HeldInRange, 32'(cells_held_q) <= CELLS)
+  `LUB_ASSERT(FlushQueueStable, flush_valid_i && !flush_ready_o |=> flush_valid_i && $stable
+                                (flush_queue_i))
+
+endmodule

@@ -1,0 +1,160 @@
+`include "lub_assert.svh"
+
+module lub_qm_holds
+  import lub_pkg::*;
+#(
+    parameter int unsigned NQ = NUM_UL_QUEUES,
+    parameter int unsigned QUEUE_BASE = NUM_DL_QUEUES,
+    localparam int unsigned LQ_W = $clog2(NQ)
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  lub_hold_t  [NUM_HOLDS-1:0] hold_i,
+    input  logic       [NUM_HOLDS-1:0] hold_release_i,
+    output logic       [NUM_HOLDS-1:0] hold_parked_o,
+    // match of a frame at its last cell
+    input  lub_port_t                  match_port_i,
+    input  logic       [   PRIO_W-1:0] match_pcp_i,
+    input  logic       [FLOW_ID_W-1:0] match_flow_id_i,
+    input  logic                       match_flow_hit_i,
+    input  lub_epoch_t                 match_epoch_i,
+    output logic       [NUM_HOLDS-1:0] match_o,
+    // parking in the enqueue cycle
+    input  logic                       park_check_i,
+    input  logic       [NUM_HOLDS-1:0] park_match_i,
+    input  lub_ptr_t                   park_ptr_i,
+    output logic                       park_o,
+    output logic                       link_wr_valid_o,
+    output lub_ptr_t                   link_wr_ptr_o,
+    output lub_ptr_t                   link_wr_next_o,
+    // side list appended to its new queue
+    input  logic                       link_free_i,
+    output logic                       append_valid_o,
+    output logic       [     LQ_W-1:0] append_queue_o,
+    output lub_ptr_t                   append_head_o,
+    output lub_ptr_t                   append_tail_o,
+    output lub_cnt_t                   append_frames_o,
+    output logic                       busy_o
+);
+
+  // side lists
+  lub_ptr_t   [NUM_HOLDS-1:0] side_head_q;
+  lub_ptr_t   [NUM_HOLDS-1:0] side_tail_q;
+  lub_cnt_t   [NUM_HOLDS-1:0] side_frames_q;
+  logic       [NUM_HOLDS-1:0] pending_q;
+  logic       [NUM_HOLDS-1:0] released_q;
+  lub_queue_t [NUM_HOLDS-1:0] new_queue_q;
+
+  // match
+  logic       [NUM_HOLDS-1:0] hold_valid;
+  logic       [NUM_HOLDS-1:0] side_used;
+
+  always_comb begin
+    for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+      hold_valid[h] = hold_i[h].valid;
+      side_used[h]  = (side_frames_q[h] != '0);
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+      logic key_hit;
+      logic pcp_hit;
+      key_hit = match_flow_hit_i && (flow_key(match_port_i, match_flow_id_i) == hold_i[h].key);
+      pcp_hit = !match_flow_hit_i
+          && (match_port_i == hold_i[h].key[FLOW_KEY_W-1-:PORT_W])
+          && (match_pcp_i == hold_i[h].key[PRIO_W-1:0]);
+      match_o[h] = hold_i[h].valid && (match_epoch_i == hold_i[h].epoch)
+          && (hold_i[h].pcp_hold ? pcp_hit : key_hit);
+    end
+  end
+
+  // park on the lowest matching hold not yet released
+  logic [NUM_HOLDS-1:0] park_hit;
+  logic [   HOLD_W-1:0] park_idx;
+
+  assign park_hit = park_match_i & ~released_q;
+  assign park_o   = park_check_i && (park_hit != '0);
+
+  always_comb begin
+    park_idx = '0;
+    for (int h = int'(NUM_HOLDS) - 1; h >= 0; h--) begin
+      if (park_hit[h]) begin
+        park_idx = HOLD_W'(h);
+      end
+    end
+  end
+
+  assign link_wr_valid_o = park_o && side_used[park_idx];
+  assign link_wr_ptr_o   = side_tail_q[park_idx];
+  assign link_wr_next_o  = park_ptr_i;
+
+  // one release per cycle in which no outcome writes a frame link
+  logic [HOLD_W-1:0] append_idx;
+  logic              append;
+
+  always_comb begin
+    append_idx = '0;
+    for (int h = int'(NUM_HOLDS) - 1; h >= 0; h--) begin
+      if (pending_q[h]) begin
+        append_idx = HOLD_W'(h);
+      end
+    end
+  end
+
+  assign append          = link_free_i && (pending_q != '0);
+  assign append_valid_o  = append && side_used[append_idx];
+  assign append_queue_o  = LQ_W'(new_queue_q[append_idx] - lub_queue_t'(QUEUE_BASE));
+  assign append_head_o   = side_head_q[append_idx];
+  assign append_tail_o   = side_tail_q[append_idx];
+  assign append_frames_o = side_frames_q[append_idx];
+  assign busy_o          = (pending_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_frames_q <= '0;
+      pending_q     <= '0;
+      released_q    <= '0;
+    end else begin
+      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+        if (hold_release_i[h]) begin
+          pending_q[h] <= 1'b1;
+        end
+        if (!hold_valid[h]) begin
+          released_q[h] <= 1'b0;
+        end
+      end
+      if (park_o) begin
+        side_frames_q[park_idx] <= side_frames_q[park_idx] + lub_cnt_t'(1);
+      end
+      if (append) begin
+        pending_q[append_idx]     <= 1'b0;
+        released_q[append_idx]    <= 1'b1;
+        side_frames_q[append_idx] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+      if (hold_release_i[h]) begin
+        new_queue_q[h] <= hold_i[h].new_queue;
+      end
+    end
+    if (park_o) begin
+      side_tail_q[park_idx] <= park_ptr_i;
+      if (!side_used[park_idx]) begin
+        side_head_q[park_idx] <= park_ptr_i;
+      end
+    end
+  end
+
+  assign hold_parked_o = pending_q | side_used;
+
+  `LUB_ASSERT(ParkAndAppendApart, !(park_o && append))
+  `LUB_ASSERT(ReleaseOfHeldFlow, (hold_release_i & ~hold_valid) == '0)
+  `LUB_ASSERT(
+      NewQueueInRange,
+      append_valid_o |-> (lub_queue_t'(new_queue_q[append_idx] - lub_queue_t'(QUEUE_BASE)) < lub_queue_t'(NQ)))
+
+endmodule
