@@ -1,0 +1,11 @@
++incdir+../../../rtl
+../../../rtl/lub_pkg.sv
+../../../rtl/common/lub_fifo.sv
+../../../rtl/lub_adm_count.sv
+../../../rtl/lub_adm_carve.sv
+../../../rtl/lub_adm_xoff.sv
+../../../rtl/lub_adm_pipe.sv
+../../../rtl/lub_adm.sv
+adm_if.sv
+adm_tb_pkg.sv
+tb_adm.sv

@@ -1,0 +1,291 @@
+module tb_adm;
+  import lub_pkg::*;
+  import adm_tb_pkg::*;
+
+  logic clk = 1'b0;
+
+  always #5 clk = !clk;
+
+  adm_if vif (.clk(clk));
+
+  lub_adm #(
+      .MCAST_EN(1'b1)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (vif.rst_n),
+      .in_valid_i         (vif.in_valid),
+      .in_cell_i          (vif.in_cell),
+      .in_res_i           (vif.in_res),
+      .in_ready_o         (vif.in_ready),
+      .alloc_valid_i      (vif.alloc_valid),
+      .alloc_ptr_i        (vif.alloc_ptr),
+      .alloc_take_o       (vif.alloc_take),
+      .wr_valid_o         (vif.wr_valid),
+      .wr_ptr_o           (vif.wr_ptr),
+      .wr_data_o          (vif.wr_data),
+      .wr_ready_i         (vif.wr_ready),
+      .ev_valid_o         (vif.ev_valid),
+      .ev_o               (vif.ev),
+      .rel_valid_i        (vif.rel_valid),
+      .rel_charge_i       (vif.rel_charge),
+      .lossless_i         (vif.lossless),
+      .queue_cfg_i        (vif.queue_cfg),
+      .pp_cfg_i           (vif.pp_cfg),
+      .port_enable_i      (vif.port_enable),
+      .queue_enable_i     (vif.queue_enable),
+      .mc_groups_i        (vif.mc_groups),
+      .part_target_i      (vif.part_target),
+      .part_load_i        (vif.part_load),
+      .part_pending_o     (vif.part_pending),
+      .queue_min_pending_o(vif.queue_min_pending),
+      .resv_pending_o     (vif.resv_pending),
+      .xoff_o             (vif.xoff),
+      .queue_cells_o      (vif.queue_cells),
+      .pool_used_o        (vif.pool_used),
+      .headroom_used_o    (vif.headroom_used),
+      .pp_cells_o         (vif.pp_cells),
+      .pp_headroom_o      (vif.pp_headroom),
+      .charged_cells_o    (vif.charged_cells),
+      .lossless_drop_o    (vif.lossless_drop)
+  );
+
+  adm_env env;
+
+  // port 3 is off in bank 0 and port 0 in bank 1; queue 70 is off
+  function automatic void set_config(adm_model model);
+    model.lossless = 8'h80;
+    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+      model.alpha[q] = int'(ALPHA_ONE);
+      model.queue_enable[q] = (q != 70);
+    end
+    model.alpha[65] = 0;
+    model.alpha[66] = int'(ALPHA_MAX);
+    model.alpha[5]  = int'(ALPHA_MAX);
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      model.port_enable[0][p] = (p != 3);
+      model.port_enable[1][p] = (p != 0);
+    end
+    for (int p = 0; p < int'(NUM_PP); p++) begin
+      model.xoff_level[p] = int'(XOFF_RESET);
+      model.xon_level[p]  = int'(XON_RESET);
+    end
+    model.xoff_level[7] = 10;
+    model.xon_level[7]  = 5;
+    for (int b = 0; b < 2; b++) begin
+      for (int g = 0; g < int'(NUM_MC_GROUPS); g++) begin
+        model.mc_groups[b][g] = '0;
+      end
+      model.mc_groups[b][3] = 8'b0000_1000;
+    end
+    model.mc_groups[0][1] = 8'b0000_0110;
+    model.mc_groups[1][1] = 8'b0000_0101;
+  endfunction
+
+  // pools 0 and 1, minimum 4 cells per queue, two lossless groups, headroom on two port-priorities
+  function automatic lub_partition_t base_partition();
+    lub_partition_t part;
+    part = '0;
+    // 4024 puts the alpha 1/64 limit of the pressure test exactly on a whole cell
+    part.pool_size[0] = CNT_W'(4024);
+    part.pool_size[1] = CNT_W'(2000);
+    part.headroom_region = CNT_W'(1000);
+    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+      part.queue_min[q] = CNT_W'(4);
+    end
+    part.resv[1] = CNT_W'(16);
+    part.resv_pool[1] = 2'd1;
+    part.resv[2] = CNT_W'(16);
+    part.resv_pool[2] = 2'd1;
+    part.headroom[7] = CNT_W'(20);
+    part.headroom[71] = CNT_W'(20);
+    return part;
+  endfunction
+
+  task automatic mixed_traffic();
+    // uplink
+    repeat (3) env.add(0, $urandom_range(6, 1), env.dest(DEST_UNICAST, 66, 1));
+    repeat (3) env.add(1, $urandom_range(6, 1), env.dest(DEST_UNICAST, 72, 0));
+    repeat (2) env.add(2, 5, env.dest(DEST_UNICAST, 79, 7, 1));
+    env.add(3, 2, env.dest(DEST_UNICAST, 67, 2), 0);
+    env.add(3, 3, env.dest(DEST_UNICAST, 67, 2), 1);
+    env.add(4, 2, env.dest(DEST_DROP, 64, 0));
+    env.add(5, 1, env.dest(DEST_UNICAST, 10, 0));
+    env.add(5, 2, env.dest(DEST_UNICAST, 70, 0));
+    env.add(6, 3, env.dest(DEST_UNICAST, 68, 0), 0, RX_RUNT);
+    env.add(7, 2, env.dest(DEST_MCAST, 1, 0));
+    // downlink
+    repeat (2) env.add(8, $urandom_range(6, 1), env.dest(DEST_UNICAST, 5, 3));
+    env.add(8, 3, env.dest(DEST_MCAST, 1, 2), 0);
+    env.add(8, 1, env.dest(DEST_MCAST, 2, 2), 0);
+    env.add(8, 2, env.dest(DEST_MCAST, 3, 2), 0);
+    env.add(8, 4, env.dest(DEST_MCAST, 1, 2), 1);
+    env.add(8, 2, env.dest(DEST_UNICAST, 70, 0));
+    repeat (2) env.add(9, 5, env.dest(DEST_UNICAST, 7, 7, 2));
+    env.settle("mixed");
+    env.check_status("mixed");
+    env.release_all();
+    env.check_status("mixed release");
+  endtask
+
+  // one queue with alpha 1/64 against the pool's free shared cells
+  task automatic lossy_pressure();
+    repeat (10) env.add(1, 7, env.dest(DEST_UNICAST, 65, 0));
+    env.settle("pressure");
+    env.check_status("pressure");
+    if (env.model.partial_drops == 0) begin
+      env.fail("pressure: no frame was dropped after its first cell");
+    end
+
+    // a frame that ran out keeps dropping after the budget comes back
+    env.hold_port  = 1;
+    env.hold_after = 2;
+    env.add(1, 6, env.dest(DEST_UNICAST, 65, 0));
+    env.settle("pressure hold");
+    env.release_all();
+    env.hold_port = -1;
+    env.settle("pressure resume");
+    env.check_status("pressure resume");
+  endtask
+
+  // port 0 class 7: minimum, reservation, headroom, then a drop
+  task automatic xoff_hysteresis();
+    lub_dest_t lossless_dest;
+    int drops_before;
+    lossless_dest = env.dest(DEST_UNICAST, 71, 7, 1);
+    drops_before  = env.model.lossless_drops;
+    env.xoff_at_last.delete();
+    env.add(0, 6, lossless_dest);
+    env.settle("xoff below");
+    env.add(0, 6, lossless_dest);
+    env.settle("xoff threshold");
+    if (env.xoff_at_last.size() != 2 || env.xoff_at_last[0] || !env.xoff_at_last[1]) begin
+      env.fail("xoff did not rise inside the frame that crossed the threshold");
+    end
+    env.check_status("xoff threshold");
+    env.add(0, 10, lossless_dest);
+    env.add(0, 25, lossless_dest);
+    env.settle("headroom");
+    env.check_status("headroom");
+    if (env.model.lossless_drops != drops_before + 1 || env.lossless_pulses != 1) begin
+      env.fail($sformatf("expected one lossless drop, saw %0d pulses", env.lossless_pulses));
+    end
+
+    // headroom back, occupancy still over the threshold
+    env.release_where(0, 7, BUDGET_HEADROOM, 1000);
+    env.check_status("headroom released");
+
+    // a frame under the bank that disables port 0 forces xoff low
+    env.add(0, 2, lossless_dest, 1);
+    env.settle("port off");
+    env.check_status("port off");
+    env.add(0, 1, env.dest(DEST_DROP, 71, 7), 0);
+    env.settle("port on");
+    env.check_status("port on");
+
+    // between xon and xoff the state holds
+    env.release_where(0, 7, BUDGET_NONE, env.model.pp_cells[7] - 7);
+    env.check_status("hysteresis");
+    env.release_where(0, 7, BUDGET_NONE, 3);
+    env.check_status("xon");
+    env.release_all();
+  endtask
+
+  // a minimum shrunk under its occupancy keeps its carve until the cells leave
+  task automatic shrink_minimum();
+    lub_partition_t part;
+    env.add(1, 4, env.dest(DEST_UNICAST, 66, 0));
+    env.settle("shrink fill");
+    part = base_partition();
+    part.queue_min[66] = CNT_W'(1);
+    env.load(part);
+    env.steps(4 * int'(NUM_QUEUES + NUM_RGROUPS + NUM_PP + NUM_POOLS + 1));
+    if (!vif.part_pending || !vif.queue_min_pending[66]) begin
+      env.fail("shrink: carve not held by the cells charged to it");
+    end
+    env.add(1, 1, env.dest(DEST_UNICAST, 66, 0));
+    env.settle("shrink admit");
+    env.check_status("shrink");
+    env.release_all();
+    env.wait_carved("shrink");
+    if (vif.queue_min_pending[66]) begin
+      env.fail("shrink: minimum still pending");
+    end
+  endtask
+
+  // both directions race for the last cells of a small pool and of a small reservation
+  task automatic shared_contention();
+    lub_partition_t part;
+    part = base_partition();
+    part.pool_size[2] = CNT_W'(19);
+    part.queue_pool[66] = 2'd2;
+    part.queue_pool[5] = 2'd2;
+    part.resv[3] = CNT_W'(9);
+    part.resv_pool[3] = 2'd1;
+    part.headroom[23] = CNT_W'(20);
+    part.headroom[79] = CNT_W'(20);
+    env.load(part);
+    env.wait_carved("contention partition");
+    env.always_ready = 1;
+    env.idle_percent = 0;
+    repeat (6) env.add(0, 4, env.dest(DEST_UNICAST, 66, 1));
+    repeat (6) env.add(8, 4, env.dest(DEST_UNICAST, 5, 3));
+    env.settle("shared contention");
+    repeat (3) env.add(2, 4, env.dest(DEST_UNICAST, 79, 7, 3));
+    repeat (3) env.add(9, 4, env.dest(DEST_UNICAST, 7, 7, 3));
+    env.settle("reservation contention");
+    env.check_status("contention");
+    if (env.model.pool_shared[2] != 11 || env.model.resv_used[3] != 9) begin
+      env.fail("contention: the last shared or reserved cells were not split exactly");
+    end
+    env.always_ready = 0;
+    env.idle_percent = 20;
+    env.release_all();
+  endtask
+
+  initial begin
+    env = new(vif);
+    set_config(env.model);
+    env.configure();
+    vif.rst_n = 1'b0;
+    vif.in_valid = '0;
+    vif.in_cell = '0;
+    vif.in_res = '0;
+    vif.alloc_valid = '0;
+    vif.alloc_ptr = '0;
+    vif.wr_ready = '0;
+    vif.rel_valid = '0;
+    vif.rel_charge = '0;
+    vif.part_target = partition_reset();
+    vif.part_load = 1'b0;
+    repeat (4) @(negedge clk);
+    vif.rst_n = 1'b1;
+
+    env.load(base_partition());
+    env.wait_carved("base partition");
+    mixed_traffic();
+    lossy_pressure();
+    xoff_hysteresis();
+    shrink_minimum();
+    shared_contention();
+
+    env.settle("end");
+    env.check_status("end");
+    if (env.model.charged != 0 || vif.charged_cells != '0) begin
+      env.fail("cells left charged at the end");
+    end
+    env.report();
+    if (env.errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", env.errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $error("timeout");
+    $finish;
+  end
+
+endmodule

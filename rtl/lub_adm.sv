@@ -1,0 +1,476 @@
+`include "lub_assert.svh"
+
+module lub_adm
+  import lub_pkg::*;
+#(
+    parameter bit MCAST_EN = 1'b1,
+    localparam int unsigned NUM_REL = 2 * NUM_DIRS
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    // classified cells, one stream per direction
+    input  logic           [   NUM_DIRS-1:0]                in_valid_i,
+    input  lub_cell_t      [   NUM_DIRS-1:0]                in_cell_i,
+    input  lub_cls_res_t   [   NUM_DIRS-1:0]                in_res_i,
+    output logic           [   NUM_DIRS-1:0]                in_ready_o,
+    // allocation
+    input  logic           [   NUM_DIRS-1:0]                alloc_valid_i,
+    input  lub_ptr_t       [   NUM_DIRS-1:0]                alloc_ptr_i,
+    output logic           [   NUM_DIRS-1:0]                alloc_take_o,
+    // buffer write
+    output logic           [   NUM_DIRS-1:0]                wr_valid_o,
+    output lub_ptr_t       [   NUM_DIRS-1:0]                wr_ptr_o,
+    output logic           [   NUM_DIRS-1:0][   CELL_W-1:0] wr_data_o,
+    input  logic           [   NUM_DIRS-1:0]                wr_ready_i,
+    // cell events to the queue managers
+    output logic           [   NUM_DIRS-1:0]                ev_valid_o,
+    output lub_cell_ev_t   [   NUM_DIRS-1:0]                ev_o,
+    // charge release, read engine and walker of each direction
+    input  logic           [    NUM_REL-1:0]                rel_valid_i,
+    input  lub_charge_t    [    NUM_REL-1:0]                rel_charge_i,
+    // configuration
+    input  logic           [  NUM_PRIOS-1:0]                lossless_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // admission reads only the alpha of each queue
+    input  lub_queue_cfg_t [ NUM_QUEUES-1:0]                queue_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lub_pp_cfg_t    [     NUM_PP-1:0]                pp_cfg_i,
+    input  logic           [            1:0][NUM_PORTS-1:0] port_enable_i,
+    input  logic           [ NUM_QUEUES-1:0]                queue_enable_i,
+    input  lub_mc_groups_t [            1:0]                mc_groups_i,
+    // partition
+    input  lub_partition_t                                  part_target_i,
+    input  logic                                            part_load_i,
+    output logic                                            part_pending_o,
+    output logic           [ NUM_QUEUES-1:0]                queue_min_pending_o,
+    output logic           [NUM_RGROUPS-1:0]                resv_pending_o,
+    // flow control and status
+    output logic           [  NUM_PORTS-1:0][NUM_PRIOS-1:0] xoff_o,
+    output lub_cnt_t       [ NUM_QUEUES-1:0]                queue_cells_o,
+    output lub_cnt_t       [  NUM_POOLS-1:0]                pool_used_o,
+    output lub_cnt_t                                        headroom_used_o,
+    output lub_cnt_t       [     NUM_PP-1:0]                pp_cells_o,
+    output lub_cnt_t       [     NUM_PP-1:0]                pp_headroom_o,
+    output lub_cnt_t                                        charged_cells_o,
+    output logic                                            lossless_drop_o
+);
+
+  localparam int unsigned FREE_W = CNT_W + 2;
+  localparam int unsigned UL_PP_BASE = 0;
+  localparam int unsigned DL_PP_BASE = NUM_RU * NUM_PRIOS;
+  localparam int unsigned UL_PP = NUM_RU * NUM_PRIOS;
+  localparam int unsigned DL_PP = NUM_DU * NUM_PRIOS;
+  localparam int unsigned UL_QUEUE_BASE = NUM_DL_QUEUES;
+  localparam int unsigned DL_QUEUE_BASE = 0;
+
+  // releases, registered before they reach the counters
+  logic [NUM_REL-1:0] rel_valid_q;
+  lub_charge_t [NUM_REL-1:0] rel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_q <= '0;
+      rel_q <= '0;
+    end else begin
+      rel_valid_q <= rel_valid_i;
+      rel_q <= rel_charge_i;
+    end
+  end
+
+  // budgets
+  lub_cnt_t [NUM_QUEUES-1:0] qmin_used;
+  lub_cnt_t [NUM_QUEUES-1:0] shared_used;
+  lub_cnt_t [NUM_RGROUPS-1:0] resv_used;
+  lub_cnt_t [NUM_POOLS-1:0] pool_shared;
+  lub_cnt_t [NUM_PP-1:0] pp_cells;
+  lub_cnt_t [NUM_PP-1:0] pp_headroom;
+  lub_cnt_t [NUM_QUEUES-1:0] qmin_target;
+  lub_cnt_t [NUM_QUEUES-1:0] qmin_carve;
+  logic [NUM_QUEUES-1:0] qmin_ready;
+  logic [NUM_QUEUES-1:0][POOL_W-1:0] queue_pool;
+  lub_cnt_t [NUM_RGROUPS-1:0] resv_target;
+  lub_cnt_t [NUM_RGROUPS-1:0] resv_carve;
+  logic [NUM_RGROUPS-1:0] resv_ready;
+  lub_cnt_t [NUM_PP-1:0] hr_target;
+  lub_cnt_t [NUM_PP-1:0] hr_carve;
+  logic [NUM_POOLS-1:0][FREE_W-1:0] pool_free;
+  lub_cnt_t [NUM_POOLS-1:0] carve_sum;
+  logic [NUM_QUEUES-1:0][ALPHA_W-1:0] alpha;
+
+  always_comb begin
+    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+      alpha[q] = queue_cfg_i[q].alpha;
+    end
+  end
+
+  // admission pipelines, uplink decided first within a cycle
+  logic [NUM_DIRS-1:0] chg_valid;
+  lub_charge_t [NUM_DIRS-1:0] chg;
+  logic [NUM_RU-1:0] ul_bank;
+  logic [NUM_DU-1:0] dl_bank;
+  logic [NUM_DIRS-1:0] dir_lossless_drop;
+
+  lub_adm_pipe #(
+      .DIR     (DIR_UL),
+      .MCAST_EN(MCAST_EN)
+  ) u_pipe_ul (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (in_valid_i[DIR_UL]),
+      .in_cell_i      (in_cell_i[DIR_UL]),
+      .in_res_i       (in_res_i[DIR_UL]),
+      .in_ready_o     (in_ready_o[DIR_UL]),
+      .alloc_valid_i  (alloc_valid_i[DIR_UL]),
+      .alloc_ptr_i    (alloc_ptr_i[DIR_UL]),
+      .alloc_take_o   (alloc_take_o[DIR_UL]),
+      .wr_valid_o     (wr_valid_o[DIR_UL]),
+      .wr_ptr_o       (wr_ptr_o[DIR_UL]),
+      .wr_data_o      (wr_data_o[DIR_UL]),
+      .wr_ready_i     (wr_ready_i[DIR_UL]),
+      .ev_valid_o     (ev_valid_o[DIR_UL]),
+      .ev_o           (ev_o[DIR_UL]),
+      .lossless_i     (lossless_i),
+      .alpha_i        (alpha[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .port_enable_i  (port_enable_i),
+      .queue_enable_i (queue_enable_i[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .mc_groups_i    (mc_groups_i),
+      .queue_pool_i   (queue_pool[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .qmin_used_i    (qmin_used[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .qmin_target_i  (qmin_target[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .qmin_carve_i   (qmin_carve[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .qmin_ready_i   (qmin_ready[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .shared_used_i  (shared_used[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .resv_used_i    (resv_used),
+      .resv_target_i  (resv_target),
+      .resv_carve_i   (resv_carve),
+      .resv_ready_i   (resv_ready),
+      .pool_free_i    (pool_free),
+      .hr_used_i      (pp_headroom[UL_PP_BASE+:UL_PP]),
+      .hr_target_i    (hr_target[UL_PP_BASE+:UL_PP]),
+      .hr_carve_i     (hr_carve[UL_PP_BASE+:UL_PP]),
+      .prior_valid_i  (1'b0),
+      .prior_charge_i ('0),
+      .chg_valid_o    (chg_valid[DIR_UL]),
+      .chg_o          (chg[DIR_UL]),
+      .frame_bank_o   (ul_bank),
+      .lossless_drop_o(dir_lossless_drop[DIR_UL])
+  );
+
+  lub_adm_pipe #(
+      .DIR     (DIR_DL),
+      .MCAST_EN(MCAST_EN)
+  ) u_pipe_dl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (in_valid_i[DIR_DL]),
+      .in_cell_i      (in_cell_i[DIR_DL]),
+      .in_res_i       (in_res_i[DIR_DL]),
+      .in_ready_o     (in_ready_o[DIR_DL]),
+      .alloc_valid_i  (alloc_valid_i[DIR_DL]),
+      .alloc_ptr_i    (alloc_ptr_i[DIR_DL]),
+      .alloc_take_o   (alloc_take_o[DIR_DL]),
+      .wr_valid_o     (wr_valid_o[DIR_DL]),
+      .wr_ptr_o       (wr_ptr_o[DIR_DL]),
+      .wr_data_o      (wr_data_o[DIR_DL]),
+      .wr_ready_i     (wr_ready_i[DIR_DL]),
+      .ev_valid_o     (ev_valid_o[DIR_DL]),
+      .ev_o           (ev_o[DIR_DL]),
+      .lossless_i     (lossless_i),
+      .alpha_i        (alpha[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .port_enable_i  (port_enable_i),
+      .queue_enable_i (queue_enable_i[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .mc_groups_i    (mc_groups_i),
+      .queue_pool_i   (queue_pool[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .qmin_used_i    (qmin_used[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .qmin_target_i  (qmin_target[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .qmin_carve_i   (qmin_carve[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .qmin_ready_i   (qmin_ready[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .shared_used_i  (shared_used[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .resv_used_i    (resv_used),
+      .resv_target_i  (resv_target),
+      .resv_carve_i   (resv_carve),
+      .resv_ready_i   (resv_ready),
+      .pool_free_i    (pool_free),
+      .hr_used_i      (pp_headroom[DL_PP_BASE+:DL_PP]),
+      .hr_target_i    (hr_target[DL_PP_BASE+:DL_PP]),
+      .hr_carve_i     (hr_carve[DL_PP_BASE+:DL_PP]),
+      .prior_valid_i  (chg_valid[DIR_UL]),
+      .prior_charge_i (chg[DIR_UL]),
+      .chg_valid_o    (chg_valid[DIR_DL]),
+      .chg_o          (chg[DIR_DL]),
+      .frame_bank_o   (dl_bank),
+      .lossless_drop_o(dir_lossless_drop[DIR_DL])
+  );
+
+  // counter updates by budget
+  logic [NUM_DIRS-1:0] inc_qmin;
+  logic [NUM_DIRS-1:0] inc_shared;
+  logic [NUM_DIRS-1:0] inc_resv;
+  logic [NUM_DIRS-1:0] inc_headroom;
+  logic [NUM_DIRS-1:0] inc_lossless;
+  logic [NUM_DIRS-1:0] inc_written;
+  logic [NUM_DIRS-1:0][QUEUE_W-1:0] inc_queue;
+  logic [NUM_DIRS-1:0][RGROUP_W-1:0] inc_group;
+  logic [NUM_DIRS-1:0][POOL_W-1:0] inc_pool;
+  logic [NUM_DIRS-1:0][PP_W-1:0] inc_pp;
+  logic [NUM_REL-1:0] dec_qmin;
+  logic [NUM_REL-1:0] dec_shared;
+  logic [NUM_REL-1:0] dec_resv;
+  logic [NUM_REL-1:0] dec_headroom;
+  logic [NUM_REL-1:0] dec_lossless;
+  logic [NUM_REL-1:0][QUEUE_W-1:0] dec_queue;
+  logic [NUM_REL-1:0][RGROUP_W-1:0] dec_group;
+  logic [NUM_REL-1:0][POOL_W-1:0] dec_pool;
+  logic [NUM_REL-1:0][PP_W-1:0] dec_pp;
+
+  always_comb begin
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      inc_qmin[d] = chg_valid[d] && (chg[d].budget == BUDGET_QMIN);
+      inc_shared[d] = chg_valid[d] && (chg[d].budget == BUDGET_SHARED);
+      inc_resv[d] = chg_valid[d] && (chg[d].budget == BUDGET_RESV);
+      inc_headroom[d] = chg_valid[d] && (chg[d].budget == BUDGET_HEADROOM);
+      inc_lossless[d] = chg_valid[d] && chg[d].acct.lossless;
+      inc_written[d] = ev_valid_o[d] && !ev_o[d].abort;
+      inc_queue[d] = chg[d].acct.queue;
+      inc_group[d] = chg[d].acct.rgroup;
+      inc_pool[d] = chg[d].acct.pool;
+      inc_pp[d] = {chg[d].acct.in_port, chg[d].acct.cls};
+    end
+    for (int r = 0; r < int'(NUM_REL); r++) begin
+      dec_qmin[r] = rel_valid_q[r] && (rel_q[r].budget == BUDGET_QMIN);
+      dec_shared[r] = rel_valid_q[r] && (rel_q[r].budget == BUDGET_SHARED);
+      dec_resv[r] = rel_valid_q[r] && (rel_q[r].budget == BUDGET_RESV);
+      dec_headroom[r] = rel_valid_q[r] && (rel_q[r].budget == BUDGET_HEADROOM);
+      dec_lossless[r] = rel_valid_q[r] && rel_q[r].acct.lossless;
+      dec_queue[r] = rel_q[r].acct.queue;
+      dec_group[r] = rel_q[r].acct.rgroup;
+      dec_pool[r] = rel_q[r].acct.pool;
+      dec_pp[r] = {rel_q[r].acct.in_port, rel_q[r].acct.cls};
+    end
+  end
+
+  lub_adm_count #(
+      .N(NUM_QUEUES)
+  ) u_qmin (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_qmin),
+      .inc_idx_i  (inc_queue),
+      .dec_valid_i(dec_qmin),
+      .dec_idx_i  (dec_queue),
+      .count_o    (qmin_used)
+  );
+
+  lub_adm_count #(
+      .N(NUM_QUEUES)
+  ) u_shared (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_shared),
+      .inc_idx_i  (inc_queue),
+      .dec_valid_i(dec_shared),
+      .dec_idx_i  (dec_queue),
+      .count_o    (shared_used)
+  );
+
+  lub_adm_count #(
+      .N(NUM_QUEUES)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(chg_valid),
+      .inc_idx_i  (inc_queue),
+      .dec_valid_i(rel_valid_q),
+      .dec_idx_i  (dec_queue),
+      .count_o    (queue_cells_o)
+  );
+
+  lub_adm_count #(
+      .N(NUM_RGROUPS)
+  ) u_resv (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_resv),
+      .inc_idx_i  (inc_group),
+      .dec_valid_i(dec_resv),
+      .dec_idx_i  (dec_group),
+      .count_o    (resv_used)
+  );
+
+  lub_adm_count #(
+      .N(NUM_POOLS)
+  ) u_pool (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_shared),
+      .inc_idx_i  (inc_pool),
+      .dec_valid_i(dec_shared),
+      .dec_idx_i  (dec_pool),
+      .count_o    (pool_shared)
+  );
+
+  lub_adm_count #(
+      .N(NUM_PP)
+  ) u_pp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_lossless),
+      .inc_idx_i  (inc_pp),
+      .dec_valid_i(dec_lossless),
+      .dec_idx_i  (dec_pp),
+      .count_o    (pp_cells)
+  );
+
+  lub_adm_count #(
+      .N(NUM_PP)
+  ) u_pp_headroom (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_headroom),
+      .inc_idx_i  (inc_pp),
+      .dec_valid_i(dec_headroom),
+      .dec_idx_i  (dec_pp),
+      .count_o    (pp_headroom)
+  );
+
+  lub_adm_count #(
+      .N(1)
+  ) u_headroom (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_headroom),
+      .inc_idx_i  ('0),
+      .dec_valid_i(dec_headroom),
+      .dec_idx_i  ('0),
+      .count_o    (headroom_used_o)
+  );
+
+  // written cells count with the write and leave with the release input, not its register,
+  // so that the count follows the cells held in the buffer cycle for cycle
+  lub_adm_count #(
+      .N(1)
+  ) u_charged (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_written),
+      .inc_idx_i  ('0),
+      .dec_valid_i(rel_valid_i),
+      .dec_idx_i  ('0),
+      .count_o    (charged_cells_o)
+  );
+
+  // partition
+  lub_adm_carve u_carve (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .part_target_i      (part_target_i),
+      .part_load_i        (part_load_i),
+      .qmin_used_i        (qmin_used),
+      .resv_used_i        (resv_used),
+      .hr_used_i          (pp_headroom),
+      .shared_used_i      (pool_shared),
+      .qmin_target_o      (qmin_target),
+      .qmin_carve_o       (qmin_carve),
+      .qmin_ready_o       (qmin_ready),
+      .queue_pool_o       (queue_pool),
+      .resv_target_o      (resv_target),
+      .resv_carve_o       (resv_carve),
+      .resv_ready_o       (resv_ready),
+      .hr_target_o        (hr_target),
+      .hr_carve_o         (hr_carve),
+      .pool_free_o        (pool_free),
+      .carve_sum_o        (carve_sum),
+      .part_pending_o     (part_pending_o),
+      .queue_min_pending_o(queue_min_pending_o),
+      .resv_pending_o     (resv_pending_o)
+  );
+
+  // xoff follows the port enable of the bank of each port's latest frame
+  logic [NUM_PORTS-1:0] frame_bank;
+  logic [NUM_PORTS-1:0] port_on;
+
+  assign frame_bank = {dl_bank, ul_bank};
+
+  always_comb begin
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      port_on[p] = port_enable_i[frame_bank[p]][p];
+    end
+  end
+
+  lub_adm_xoff u_xoff (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pp_cells_i   (pp_cells),
+      .pp_headroom_i(pp_headroom),
+      .pp_cfg_i     (pp_cfg_i),
+      .lossless_i   (lossless_i),
+      .port_on_i    (port_on),
+      .xoff_o       (xoff_o)
+  );
+
+  // both directions can drop in one cycle, so the pulses queue up
+  localparam int unsigned DROP_PENDING_W = 16;
+  logic [DROP_PENDING_W-1:0] drop_pending_q;
+  logic [  DROP_PENDING_W:0] drop_pending_sum;
+
+  assign drop_pending_sum = {1'b0, drop_pending_q} +
+      (DROP_PENDING_W + 1)'(dir_lossless_drop[DIR_UL]) +
+      (DROP_PENDING_W + 1)'(dir_lossless_drop[DIR_DL]) - (DROP_PENDING_W + 1)'(lossless_drop_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_pending_q <= '0;
+    end else if (drop_pending_sum[DROP_PENDING_W]) begin
+      drop_pending_q <= '1;
+    end else begin
+      drop_pending_q <= drop_pending_sum[DROP_PENDING_W-1:0];
+    end
+  end
+
+  assign lossless_drop_o = drop_pending_q != '0;
+
+  assign pool_used_o = pool_shared;
+  assign pp_cells_o = pp_cells;
+  assign pp_headroom_o = pp_headroom;
+
+  // releases return recorded charges
+  for (genvar r = 0; r < NUM_REL; r++) begin : g_rel_check
+    `LUB_ASSERT(ReleaseHasBudget, rel_valid_i[r] |-> rel_charge_i[r].budget != BUDGET_NONE)
+    `LUB_ASSERT(ReleaseQueueExists, rel_valid_i[r] |-> 32'(rel_charge_i[r].acct.queue) < NUM_QUEUES)
+    `LUB_ASSERT(ReleasePortExists, rel_valid_i[r] |-> 32'(rel_charge_i[r].acct.in_port) < NUM_PORTS)
+  end
+
+`ifndef SYNTHESIS
+  // totals over every budget
+  int unsigned reserved_total;
+  int unsigned budget_total;
+  int unsigned queue_total;
+
+  always_comb begin
+    reserved_total = 0;
+    budget_total = 32'(headroom_used_o);
+    queue_total = 0;
+    for (int k = 0; k < int'(NUM_POOLS); k++) begin
+      reserved_total += 32'(carve_sum[k]);
+      budget_total += 32'(pool_shared[k]);
+    end
+    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+      budget_total += 32'(resv_used[g]);
+    end
+    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+      budget_total += 32'(qmin_used[q]);
+      queue_total += 32'(queue_cells_o[q]);
+    end
+  end
+
+  // lossless occupancy stays within the reservations and the port-priority's headroom
+  for (genvar p = 0; p < NUM_PP; p++) begin : g_pp_check
+    `LUB_ASSERT(LosslessWithinReservation, 32'(pp_cells[p]) <= reserved_total + 32'(hr_carve[p]))
+    `LUB_ASSERT(HeadroomIsLossless, pp_headroom[p] <= pp_cells[p])
+  end
+
+  `LUB_ASSERT(QueuesMatchBudgets, queue_total == budget_total)
+  `LUB_ASSERT(WrittenWithinCharged, 32'(charged_cells_o) <= budget_total)
+`endif
+
+endmodule
