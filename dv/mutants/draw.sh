@@ -26,7 +26,7 @@ fi
 # candidate lines: file, line, class, text; lines already in the table are left out
 candidates=$(awk -F'\t' -v OFS='\t' '
   NR == FNR { drawn[$2, $3] = 1; drawn[$2, $4] = 1; next }
-  FNR == 1 { skip = 0 }
+  FNR == 1 { skip = 0; macro = 0 }
   {
     text = $0
     sub(/\/\/.*/, "", text)
@@ -37,7 +37,10 @@ candidates=$(awk -F'\t' -v OFS='\t' '
   }
   text ~ /^[ ]*(property|sequence|function|task)[ ]/ { skip = 1 }
   text ~ /^[ ]*(endproperty|endsequence|endfunction|endtask)/ { skip = 0; next }
-  skip || trimmed == "" || trimmed ~ /^[`.(]/ || (FILENAME, FNR) in drawn || (FILENAME, trimmed) in drawn { next }
+  # assertion and cover macros run over several lines until their parentheses close
+  macro { depth += gsub(/\(/, "(", text) - gsub(/\)/, ")", text); if (depth <= 0) macro = 0; next }
+  trimmed ~ /^`/ { depth = gsub(/\(/, "(", text) - gsub(/\)/, ")", text); if (depth > 0) macro = 1; next }
+  skip || trimmed == "" || trimmed ~ /^[.(]/ || (FILENAME, FNR) in drawn || (FILENAME, trimmed) in drawn { next }
   trimmed ~ /^(logic|wire|reg|bit|int|input|output|inout|parameter|localparam|typedef|import|module|endmodule|genvar|for|assert|assume|cover)[ ;(]/ { next }
   text ~ /rst_n|\$/ || text !~ /(<=|=|if |\? |: )/ { next }
   {
