@@ -20,7 +20,7 @@ cat dv/**/tests.list 2> /dev/null | grep -q -P "^[^#]*\bname=\Q$test\E(\s|$)" ||
 
 if [ ! -s "$table" ]; then
   printf '# deliberate test bugs: each row is applied to a copy of the tree, never to rtl/\n' > "$table"
-  printf 'id\tfile\tline\told\tnew\ttest\n' >> "$table"
+  printf 'id\tfile\tline\told\tnew\ttest\twaiver\n' >> "$table"
 fi
 
 # candidate lines: file, line, class, text; lines already in the table are left out

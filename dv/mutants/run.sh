@@ -13,7 +13,7 @@ if [ -z "$rows" ]; then
 fi
 
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
   local copy=build/mutants/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -43,12 +43,22 @@ run_one() {
     FAIL*"exit "* | FAIL*"no pass line"*) status="killed" ;;
     *) status="error: ${result:-test $test did not run}" ;;
   esac
+  if [ "$status" = survived ] && [ -n "$waiver" ]; then
+    status="waived, $waiver"
+  fi
   echo "mutant $id: $status ($file:$target, $test)"
 }
 
+# at most two survivors may be waived, each with its reason in the last column
+waivers=$(grep -v -P '^(#|id\t|\s*$)' "$table" | awk -F'\t' '$7 != ""' | wc -l)
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers waivers, at most 2 are allowed"
+  exit 1
+fi
+
 mkdir -p build/mutants
-while IFS=$'\t' read -r id file line old new test; do
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" > "build/mutants/$id.result" &
+while IFS=$'\t' read -r id file line old new test waiver; do
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" "$waiver" > "build/mutants/$id.result" &
   while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
 done <<< "$rows"
 wait
@@ -57,7 +67,7 @@ killed=0
 other=0
 while IFS=$'\t' read -r id _; do
   cat "build/mutants/$id.result"
-  if grep -q ": killed " "build/mutants/$id.result"; then killed=$((killed + 1)); else other=$((other + 1)); fi
+  if grep -q -E ": (killed|waived, .*) \(" "build/mutants/$id.result"; then killed=$((killed + 1)); else other=$((other + 1)); fi
 done <<< "$rows"
-echo "mutants: $killed killed, $other not killed"
+echo "mutants: $killed killed or waived, $other not killed"
 test "$other" -eq 0
