@@ -9,11 +9,13 @@ Access rules
 * An access to an address that is not listed below completes with PSLVERR and reads zero.
 * A write to a read-only register completes with PSLVERR and changes nothing. A read of a write-only register returns zero without error.
 * Any access while the core is in reset or before STATUS.INIT_DONE is set completes with PSLVERR and has no effect.
-* PSTRB selects the bytes written in read-write registers. A write to a command register (STAGE_CMD, COMMIT) acts whatever its strobes. PPROT is ignored.
+* A write to STAGE_CMD while STAGE_STATUS.BUSY is set, and a write to COMMIT or to a staged register while COMMIT_STATUS.CHECKING is set, complete with PSLVERR and have no effect.
+* PSTRB selects the bytes written in read-write registers and the bytes of IRQ_STATUS that a write clears. A write to a command register (STAGE_CMD, COMMIT), a watermark or a histogram bin acts whatever its strobes. PPROT is ignored.
 * An access takes a few core and register clock cycles, because it crosses between the two clock domains. PREADY is held low until it completes, and accesses are carried out one at a time in the order they were issued.
-* Counters are 64 bits wide and wrap. A read of the low word latches the high word of the same counter, and the next read of the high word returns the latched value. The latch is shared by all counters, so the two reads must be back to back.
+* Counters are 64 bits wide and wrap. A read of the low word takes the whole counter in one core cycle, returns its low word and latches its high word. A read of the high word of any counter returns the latch, which is zero after a core reset. The latch is shared by all counters, so the low and high reads of one counter must be back to back.
+* A counter or histogram bin read in the core cycle of an event returns the value before that event, and the next read includes it. A value is never a mix of the two.
 * Registers marked *staged* hold a shadow value that takes effect only through a commit (see Reconfiguration). Reading them returns the shadow value.
-* With MCAST_EN, SHAPER_EN or HIST_EN at 0, the registers of that feature read as zero and ignore writes, without error.
+* With MCAST_EN, SHAPER_EN or HIST_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, the four shaper registers of ports and queues, HIST_BIN_WIDTH and the histogram bins.
 
 Global registers
 ----------------
@@ -45,8 +47,8 @@ Global registers
    * - 0x000C
      - STATUS
      - RO
-     - 0
-     - [0] INIT_DONE, [1] STAGE_BUSY, [2] COMMIT_BUSY, [3] PART_PENDING.
+     - 0x1
+     - [0] INIT_DONE, [1] STAGE_BUSY, [2] COMMIT_BUSY, [3] PART_PENDING. INIT_DONE reads 1 whenever the register can be read.
    * - 0x0010
      - FREE_CELLS
      - RO
@@ -66,7 +68,7 @@ Global registers
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] LOSSLESS_DROP, [1] STAGE_ERROR, [2] COMMIT_ERROR, [3] COMMIT_APPLIED. Writing one clears a bit. A bit set by an event in the cycle it is cleared stays set.
+     - [0] LOSSLESS_DROP (a lossless frame was dropped), [1] STAGE_ERROR (a staging command ended with an error), [2] COMMIT_ERROR (a commit was refused), [3] COMMIT_APPLIED (APPLIED_EPOCH advanced). Writing one clears a bit. A bit set by an event in the cycle it is cleared stays set.
    * - 0x0024
      - IRQ_ENABLE
      - RW
@@ -86,7 +88,7 @@ Global registers
      - HIST_BIN_WIDTH
      - RW
      - 4
-     - [15:0] width of a residence-time histogram bin in cycles, 0 read as 1.
+     - [15:0] width of a residence-time histogram bin in cycles. A width of 0 is taken as 1.
 
 Staging and commit
 ------------------
@@ -119,7 +121,7 @@ Staging and commit
      - STAGE_STATUS
      - RO
      - 0
-     - [0] BUSY, [7:4] ERROR of the last command (see Error codes), [13:8] LOG_COUNT.
+     - [0] BUSY, [7:4] ERROR of the last command (see Error codes), [13:8] LOG_COUNT (entries staged and not yet committed).
    * - 0x0110
      - COMMIT
      - WO
@@ -129,7 +131,7 @@ Staging and commit
      - COMMIT_STATUS
      - RO
      - 0
-     - [15:0] EPOCH returned by the last accepted commit, [19:16] ERROR of the last commit request, [22:20] OVER (what did not fit), [29:23] OVER_INDEX (pool index), [30] CHECKING (the result of the last request is not yet known), [31] BUSY (an accepted commit has not completed).
+     - [15:0] EPOCH returned by the last accepted commit, [19:16] ERROR of the last commit request, [22:20] OVER (what did not fit), [29:23] OVER_INDEX (the pool index for OVER_POOL, otherwise 0), [30] CHECKING (the result of the last request is not yet known), [31] BUSY (an accepted commit has not completed or has not been applied).
    * - 0x0118
      - EPOCH
      - RO
@@ -164,7 +166,7 @@ Staging and commit
      - CROSS_TIME[p]
      - RO
      - 0xFFFF
-     - [15:0] cycles from the last accepted commit to the crossing of port p (p = 0 to 9), 0xFFFF while not crossed or not named.
+     - [15:0] core cycles from the last accepted commit to the crossing of port p (p = 0 to 9), saturating at 0xFFFE. It reads 0xFFFF while port p has not crossed or was not named.
 
 Partition
 ---------
@@ -295,7 +297,7 @@ Port p (0 to 9) has a block of 64 bytes at 0x1000 + 0x40 p.
      - RX_DROPS
      - RO
      - 0
-     - Counter: good frames dropped by admission or classification.
+     - Counter: frames of the port dropped by admission or classification. A bad frame that reached admission is counted here as well as in RX_ERRORS.
    * - 0x30
      - TX_FRAMES
      - RO
@@ -325,7 +327,7 @@ Queue q (0 to 79) has a block of 64 bytes at 0x2000 + 0x40 q.
      - QUEUE_CFG
      - RW
      - 0x0000_0060
-     - [0] STRICT, [7:4] ALPHA code a (alpha = 2^(a-6), codes 0 to 9).
+     - [0] STRICT, [7:4] ALPHA code a (alpha = 2^(a-6), codes 0 to 9). A code above 9 is stored as 9.
    * - 0x04
      - QUEUE_QUANTUM
      - RW
@@ -365,22 +367,22 @@ Queue q (0 to 79) has a block of 64 bytes at 0x2000 + 0x40 q.
      - ENQ_FRAMES
      - RO
      - 0
-     - Counter: frames enqueued.
+     - Counter: frames linked to the queue. A multicast copy counts in the queue of each member port.
    * - 0x28
      - DEQ_FRAMES
      - RO
      - 0
-     - Counter: frames sent or flushed.
+     - Counter: frames taken from the queue for sending, or removed by a flush.
    * - 0x30
      - DROP_FRAMES
      - RO
      - 0
-     - Counter: frames for the queue dropped by admission.
+     - Counter: frames dropped by admission whose outcome names the queue.
    * - 0x38
      - ENQ_BYTES
      - RO
      - 0
-     - Counter: bytes enqueued.
+     - Counter: bytes of the frames enqueued whose outcome names the queue. A multicast frame counts once.
 
 Port-priority registers
 -----------------------
@@ -415,4 +417,91 @@ Ingress port-priority i = 8 p + c (port p, class c) has a block of 16 bytes at 0
 Residence-time histogram
 ------------------------
 
-Class c (0 to 7) has 16 bins at 0x5000 + 0x40 c + 4 b. Bin b counts the frames of the class whose residence time r satisfies b w <= r < (b + 1) w, with w = HIST_BIN_WIDTH, and bin 15 also counts every longer time. Bins are 32-bit, saturate at the maximum and are cleared by a write of any value.
+Class c (0 to 7) has 16 bins at 0x5000 + 0x40 c + 4 b, read-write and zero after reset. Bin b counts the frames of the class whose residence time r satisfies b w <= r < (b + 1) w, with w = HIST_BIN_WIDTH, and bin 15 also counts every longer time. The residence time is the one reported at the first beat of the frame on egress. Bins are 32-bit, saturate at the maximum and are cleared by a write of any value. A frame sent in the cycle of the clear counts after it.
+
+Error codes
+-----------
+
+STAGE_STATUS.ERROR gives the result of the last staging command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - The command was carried out.
+   * - 1
+     - FULL
+     - The bucket of the key and the overflow CAM are full.
+   * - 2
+     - LOG
+     - The staging log holds 32 entries.
+   * - 3
+     - BUSY
+     - A commit is being checked or has not completed. An abort is refused the same way.
+   * - 4
+     - ARG
+     - The key or the destination is out of range.
+   * - 5
+     - ABSENT
+     - A removal names a flow that is not in the table.
+
+COMMIT_STATUS.ERROR gives the result of the last commit request. The checks are made in the order of the table, and the first that fails is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - The commit was accepted, and COMMIT_STATUS.EPOCH holds its epoch.
+   * - 1
+     - BUSY
+     - The previous commit has not completed or has not been applied.
+   * - 7
+     - STAGING
+     - A staging command is running.
+   * - 2
+     - UNNAMED_PORT
+     - A staged flow or PCP entry belongs to an ingress port outside the mask.
+   * - 3
+     - OVERCOMMIT
+     - The staged partition does not fit. OVER and OVER_INDEX tell what failed.
+   * - 4
+     - REMAP_FULL
+     - The remaps need more holds than are free in one direction (16 per direction).
+   * - 5
+     - HOLD_PENDING
+     - A staged entry names a key that still has a hold from an earlier commit.
+   * - 6
+     - (none)
+     - Not used.
+
+COMMIT_STATUS.OVER names the first budget that does not fit, with the pools checked in index order before the headroom region and the buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Fails when
+   * - 0
+     - NONE
+     - Everything fits.
+   * - 1
+     - POOL
+     - For pool k (in OVER_INDEX), the minimums of the queues in pool k plus the reservations of the groups in pool k exceed POOL_SIZE[k].
+   * - 2
+     - HEADROOM
+     - The headroom limits of all port-priorities exceed HEADROOM_REGION.
+   * - 3
+     - BUFFER
+     - The four pool sizes plus HEADROOM_REGION exceed 16,384 cells.

@@ -1,0 +1,17 @@
+interface tb_csr_apb_if (
+    input logic pclk
+);
+
+  logic presetn;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+
+endinterface

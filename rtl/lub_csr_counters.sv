@@ -1,0 +1,235 @@
+`include "lub_assert.svh"
+
+module lub_csr_counters
+  import lub_pkg::*;
+  import lub_csr_pkg::*;
+(
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    output logic                                             init_done_o,
+    // events
+    input  logic           [ NUM_PORTS-1:0]                  rx_eof_i,
+    input  lub_rx_status_e [ NUM_PORTS-1:0]                  rx_status_i,
+    input  logic           [ NUM_PORTS-1:0][FRAME_LEN_W-1:0] rx_len_i,
+    input  logic           [  NUM_DIRS-1:0]                  done_valid_i,
+    input  lub_port_t      [  NUM_DIRS-1:0]                  done_port_i,
+    input  lub_queue_t     [  NUM_DIRS-1:0]                  done_queue_i,
+    input  logic           [  NUM_DIRS-1:0]                  done_drop_i,
+    input  logic           [  NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len_i,
+    input  logic           [ NUM_PORTS-1:0]                  txf_valid_i,
+    input  logic           [ NUM_PORTS-1:0][FRAME_LEN_W-1:0] txf_len_i,
+    input  logic           [NUM_QUEUES-1:0][           15:0] enq_frames_i,
+    input  logic           [NUM_QUEUES-1:0][           15:0] deq_frames_i,
+    // reads
+    input  logic                                             req_valid_i,
+    input  csr_bank_e                                        req_bank_i,
+    input  logic           [   ENTRY_W-1:0]                  req_entry_i,
+    output logic                                             rsp_valid_o,
+    output logic           [ COUNTER_W-1:0]                  rsp_data_o
+);
+
+  localparam int unsigned PORT_FRAME_KINDS = 4;
+  localparam int unsigned PORT_BYTE_KINDS = 2;
+  localparam int unsigned PORT_FRAME_ENTRIES = NUM_PORTS * PORT_FRAME_KINDS;
+  localparam int unsigned PORT_BYTE_ENTRIES = NUM_PORTS * PORT_BYTE_KINDS;
+  localparam int unsigned MIRROR_ENTRIES = 2 * NUM_QUEUES;
+  localparam int unsigned FRAME_INC_W = 2;
+  localparam int unsigned BYTE_INC_W = FRAME_LEN_W + 1;
+  localparam int unsigned FRAME_ACC_W = 10;
+  localparam int unsigned BYTE_ACC_W = 24;
+
+  localparam int unsigned RX_FRAMES = 0;
+  localparam int unsigned RX_ERRORS = 1;
+  localparam int unsigned RX_DROPS = 2;
+  localparam int unsigned TX_FRAMES = 3;
+  localparam int unsigned RX_BYTES = 0;
+  localparam int unsigned TX_BYTES = 1;
+
+  // registered events
+  logic [NUM_PORTS-1:0] rx_eof_q;
+  logic [NUM_PORTS-1:0] rx_bad_q;
+  logic [NUM_PORTS-1:0][FRAME_LEN_W-1:0] rx_len_q;
+  logic [NUM_DIRS-1:0] done_valid_q;
+  lub_port_t [NUM_DIRS-1:0] done_port_q;
+  lub_queue_t [NUM_DIRS-1:0] done_queue_q;
+  logic [NUM_DIRS-1:0] done_drop_q;
+  logic [NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len_q;
+  logic [NUM_PORTS-1:0] txf_valid_q;
+  logic [NUM_PORTS-1:0][FRAME_LEN_W-1:0] txf_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_eof_q <= '0;
+      rx_bad_q <= '0;
+      rx_len_q <= '0;
+      done_valid_q <= '0;
+      done_port_q <= '0;
+      done_queue_q <= '0;
+      done_drop_q <= '0;
+      done_len_q <= '0;
+      txf_valid_q <= '0;
+      txf_len_q <= '0;
+    end else begin
+      rx_eof_q <= rx_eof_i;
+      for (int p = 0; p < int'(NUM_PORTS); p++) begin
+        rx_bad_q[p] <= rx_eof_i[p] && (rx_status_i[p] != RX_OK);
+      end
+      rx_len_q <= rx_len_i;
+      done_valid_q <= done_valid_i;
+      done_port_q <= done_port_i;
+      done_queue_q <= done_queue_i;
+      done_drop_q <= done_drop_i;
+      done_len_q <= done_len_i;
+      txf_valid_q <= txf_valid_i;
+      txf_len_q <= txf_len_i;
+    end
+  end
+
+  // increments per entry
+  logic [PORT_FRAME_ENTRIES-1:0][FRAME_INC_W-1:0] port_frame_inc;
+  logic [PORT_BYTE_ENTRIES-1:0][BYTE_INC_W-1:0] port_byte_inc;
+  logic [NUM_QUEUES-1:0][FRAME_INC_W-1:0] queue_drop_inc;
+  logic [NUM_QUEUES-1:0][BYTE_INC_W-1:0] queue_byte_inc;
+
+  always_comb begin
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      port_frame_inc[PORT_FRAME_KINDS*p+RX_FRAMES] = FRAME_INC_W'(rx_eof_q[p]);
+      port_frame_inc[PORT_FRAME_KINDS*p+RX_ERRORS] = FRAME_INC_W'(rx_bad_q[p]);
+      port_frame_inc[PORT_FRAME_KINDS*p+RX_DROPS] = '0;
+      port_frame_inc[PORT_FRAME_KINDS*p+TX_FRAMES] = FRAME_INC_W'(txf_valid_q[p]);
+      port_byte_inc[PORT_BYTE_KINDS*p+RX_BYTES] = rx_eof_q[p] ? BYTE_INC_W'(rx_len_q[p]) : '0;
+      port_byte_inc[PORT_BYTE_KINDS*p+TX_BYTES] = txf_valid_q[p] ? BYTE_INC_W'(txf_len_q[p]) : '0;
+      for (int d = 0; d < int'(NUM_DIRS); d++) begin
+        if (done_valid_q[d] && done_drop_q[d] && done_port_q[d] == lub_port_t'(p)) begin
+          port_frame_inc[PORT_FRAME_KINDS*p+RX_DROPS] += FRAME_INC_W'(1);
+        end
+      end
+    end
+    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+      queue_drop_inc[q] = '0;
+      queue_byte_inc[q] = '0;
+      for (int d = 0; d < int'(NUM_DIRS); d++) begin
+        if (done_valid_q[d] && done_queue_q[d] == lub_queue_t'(q)) begin
+          if (done_drop_q[d]) begin
+            queue_drop_inc[q] += FRAME_INC_W'(1);
+          end else begin
+            queue_byte_inc[q] += BYTE_INC_W'(done_len_q[d]);
+          end
+        end
+      end
+    end
+  end
+
+  // counter memories
+  logic [5:0] bank_init_done;
+  logic [5:0] bank_rsp_valid;
+  logic [5:0][COUNTER_W-1:0] bank_rsp_data;
+
+  function automatic logic request(csr_bank_e bank, logic valid, csr_bank_e which);
+    return valid && (bank == which);
+  endfunction
+
+  lub_csr_count_bank #(
+      .ENTRIES(PORT_FRAME_ENTRIES),
+      .WIDTH  (COUNTER_W),
+      .ACC_W  (FRAME_ACC_W),
+      .INC_W  (FRAME_INC_W)
+  ) u_port_frames (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_i      (port_frame_inc),
+      .init_done_o(bank_init_done[BANK_PORT_FRAMES]),
+      .req_valid_i(request(req_bank_i, req_valid_i, BANK_PORT_FRAMES)),
+      .req_index_i($clog2(PORT_FRAME_ENTRIES)'(req_entry_i)),
+      .req_clear_i(1'b0),
+      .rsp_valid_o(bank_rsp_valid[BANK_PORT_FRAMES]),
+      .rsp_data_o (bank_rsp_data[BANK_PORT_FRAMES])
+  );
+
+  lub_csr_count_bank #(
+      .ENTRIES(PORT_BYTE_ENTRIES),
+      .WIDTH  (COUNTER_W),
+      .ACC_W  (BYTE_ACC_W),
+      .INC_W  (BYTE_INC_W)
+  ) u_port_bytes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_i      (port_byte_inc),
+      .init_done_o(bank_init_done[BANK_PORT_BYTES]),
+      .req_valid_i(request(req_bank_i, req_valid_i, BANK_PORT_BYTES)),
+      .req_index_i($clog2(PORT_BYTE_ENTRIES)'(req_entry_i)),
+      .req_clear_i(1'b0),
+      .rsp_valid_o(bank_rsp_valid[BANK_PORT_BYTES]),
+      .rsp_data_o (bank_rsp_data[BANK_PORT_BYTES])
+  );
+
+  lub_csr_count_bank #(
+      .ENTRIES(NUM_QUEUES),
+      .WIDTH  (COUNTER_W),
+      .ACC_W  (FRAME_ACC_W),
+      .INC_W  (FRAME_INC_W)
+  ) u_queue_drops (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_i      (queue_drop_inc),
+      .init_done_o(bank_init_done[BANK_QUEUE_DROPS]),
+      .req_valid_i(request(req_bank_i, req_valid_i, BANK_QUEUE_DROPS)),
+      .req_index_i($clog2(NUM_QUEUES)'(req_entry_i)),
+      .req_clear_i(1'b0),
+      .rsp_valid_o(bank_rsp_valid[BANK_QUEUE_DROPS]),
+      .rsp_data_o (bank_rsp_data[BANK_QUEUE_DROPS])
+  );
+
+  lub_csr_count_bank #(
+      .ENTRIES(NUM_QUEUES),
+      .WIDTH  (COUNTER_W),
+      .ACC_W  (BYTE_ACC_W),
+      .INC_W  (BYTE_INC_W)
+  ) u_queue_bytes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_i      (queue_byte_inc),
+      .init_done_o(bank_init_done[BANK_QUEUE_BYTES]),
+      .req_valid_i(request(req_bank_i, req_valid_i, BANK_QUEUE_BYTES)),
+      .req_index_i($clog2(NUM_QUEUES)'(req_entry_i)),
+      .req_clear_i(1'b0),
+      .rsp_valid_o(bank_rsp_valid[BANK_QUEUE_BYTES]),
+      .rsp_data_o (bank_rsp_data[BANK_QUEUE_BYTES])
+  );
+
+  // enqueue and dequeue counts extend the queue manager's own wrapping counts
+  lub_csr_count_mirror #(
+      .ENTRIES(MIRROR_ENTRIES),
+      .WIDTH  (COUNTER_W),
+      .LIVE_W (16)
+  ) u_queue_frames (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .live_i     ({deq_frames_i, enq_frames_i}),
+      .init_done_o(bank_init_done[BANK_QUEUE_FRAMES]),
+      .req_valid_i(request(req_bank_i, req_valid_i, BANK_QUEUE_FRAMES)),
+      .req_index_i($clog2(MIRROR_ENTRIES)'(req_entry_i)),
+      .rsp_valid_o(bank_rsp_valid[BANK_QUEUE_FRAMES]),
+      .rsp_data_o (bank_rsp_data[BANK_QUEUE_FRAMES])
+  );
+
+  assign bank_init_done[BANK_HIST] = 1'b1;
+  assign bank_rsp_valid[BANK_HIST] = 1'b0;
+  assign bank_rsp_data[BANK_HIST]  = '0;
+
+  always_comb begin
+    rsp_data_o = '0;
+    for (int b = 0; b < 6; b++) begin
+      if (bank_rsp_valid[b]) begin
+        rsp_data_o = bank_rsp_data[b];
+      end
+    end
+  end
+
+  assign rsp_valid_o = |bank_rsp_valid;
+  assign init_done_o = &bank_init_done;
+
+  `LUB_ASSERT(OneResponse, $onehot0(bank_rsp_valid))
+  `LUB_ASSERT(RequestNotHistogram, req_valid_i |-> req_bank_i != BANK_HIST)
+
+endmodule

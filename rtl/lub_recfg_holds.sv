@@ -1,0 +1,488 @@
+`include "lub_assert.svh"
+
+module lub_recfg_holds
+  import lub_pkg::*;
+#(
+    parameter bit MCAST_EN = 1'b1
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    // commit check and its outcome
+    input  logic                                            start_i,
+    output logic                                            done_o,
+    output logic                                            remap_full_o,
+    output logic                                            hold_pending_o,
+    input  logic                                            accept_i,
+    input  logic                                            refuse_i,
+    input  lub_epoch_t                                      accept_epoch_i,
+    input  logic                                            drain_i,
+    // staging log
+    input  logic           [  STAGE_LOG_W:0]                log_count_i,
+    output logic           [STAGE_LOG_W-1:0]                log_rd_idx_o,
+    input  logic                                            log_rd_pcp_i,
+    input  lub_flow_key_t                                   log_rd_key_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the reservation group plays no part in the order of a flow
+    input  lub_dest_t                                       log_rd_old_i,
+    input  lub_dest_t                                       log_rd_new_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                            log_rd_old_valid_i,
+    input  logic                                            log_rd_new_valid_i,
+    // group memberships in force and staged
+    input  lub_mc_groups_t                                  groups_cur_i,
+    input  lub_mc_groups_t                                  groups_new_i,
+    // frame counts per queue
+    input  logic           [ NUM_QUEUES-1:0][         15:0] enq_frames_i,
+    input  logic           [ NUM_QUEUES-1:0][         15:0] deq_frames_i,
+    // holds, per direction
+    output lub_hold_t      [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_o,
+    output logic           [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_release_o,
+    input  logic           [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_parked_i
+);
+
+  localparam int unsigned LOCAL_QUEUES = NUM_DL_QUEUES;
+  localparam int unsigned LOG_INDEX_W = STAGE_LOG_W + 1;
+  localparam int unsigned FINISH_CYCLES = 4;
+
+  typedef struct packed {
+    lub_dest_kind_e kind;
+    logic [QUEUE_W-1:0] dest;
+    logic [PRIO_W-1:0] cls;
+  } pcp_entry_t;
+
+  typedef enum logic [2:0] {
+    HOLD_FREE      = 3'd0,
+    HOLD_STAGED    = 3'd1,
+    HOLD_ACTIVE    = 3'd2,
+    HOLD_FENCED    = 3'd3,
+    HOLD_RELEASING = 3'd4,
+    HOLD_CLEARING  = 3'd5
+  } hold_state_e;
+
+  typedef enum logic [1:0] {
+    LOG_IDLE   = 2'd0,
+    LOG_PCP    = 2'd1,
+    LOG_FLOW   = 2'd2,
+    LOG_FINISH = 2'd3
+  } log_phase_e;
+
+  function automatic pcp_entry_t pcp_entry(lub_dest_kind_e kind, logic [QUEUE_W-1:0] dest,
+                                           logic [PRIO_W-1:0] cls);
+    pcp_entry_t entry;
+    entry.kind = kind;
+    entry.dest = dest;
+    entry.cls  = cls;
+    return entry;
+  endfunction
+
+  function automatic logic [NUM_QUEUES-1:0] unicast_mask(logic [QUEUE_W-1:0] queue);
+    return (queue < QUEUE_W'(NUM_QUEUES)) ? NUM_QUEUES'(1) << queue : '0;
+  endfunction
+
+  // a multicast copy goes to the queue of its class on each member port
+  function automatic logic [NUM_QUEUES-1:0] member_mask(logic [NUM_RU-1:0] members,
+                                                        logic [PRIO_W-1:0] cls);
+    logic [NUM_QUEUES-1:0] mask;
+    mask = '0;
+    for (int m = 0; m < int'(NUM_RU); m++) begin
+      mask[m*NUM_PRIOS+int'(cls)] = members[m];
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [NUM_QUEUES-1:0] dest_mask(pcp_entry_t entry,
+                                                      logic [NUM_RU-1:0] members);
+    if (entry.kind == DEST_UNICAST) begin
+      return unicast_mask(entry.dest);
+    end else if (MCAST_EN && entry.kind == DEST_MCAST) begin
+      return member_mask(members, entry.cls);
+    end
+    return '0;
+  endfunction
+
+  // every queue that a frame of the port can reach through its PCP table, taking a multicast
+  // entry as all its class queues so that no group lookup is needed per priority
+  function automatic logic [NUM_QUEUES-1:0] fallback_mask(pcp_entry_t [NUM_PRIOS-1:0] entries);
+    logic [NUM_QUEUES-1:0] mask;
+    mask = '0;
+    for (int c = 0; c < int'(NUM_PRIOS); c++) begin
+      mask = mask | dest_mask(entries[c], '1);
+    end
+    return mask;
+  endfunction
+
+  // committed PCP tables, and the one this commit would make
+  pcp_entry_t [NUM_PORTS-1:0][NUM_PRIOS-1:0] pcp_cur_q;
+  pcp_entry_t [NUM_PORTS-1:0][NUM_PRIOS-1:0] pcp_next_q;
+
+  // log read sequence, during the check: the number of holds decides the outcome, and the holds
+  // must be in place before the first frame of the new epoch can reach a queue manager
+  log_phase_e phase_q;
+  logic [LOG_INDEX_W-1:0] row_q;
+  logic half_q;
+  logic [2:0] finish_q;
+  logic capture;
+  logic last_row;
+  logic done_q;
+
+  assign last_row = (row_q == log_count_i - 1'b1);
+  assign capture = (phase_q == LOG_PCP || phase_q == LOG_FLOW) && half_q;
+  assign log_rd_idx_o = STAGE_LOG_W'(row_q);
+
+  // each row is held for two cycles, so that a log read of zero or one cycle works
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= LOG_IDLE;
+      row_q <= '0;
+      half_q <= 1'b0;
+      finish_q <= '0;
+      done_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (phase_q)
+        LOG_IDLE: begin
+          if (start_i) begin
+            phase_q <= (log_count_i == '0) ? LOG_FINISH : LOG_PCP;
+            row_q <= '0;
+            half_q <= 1'b0;
+            finish_q <= 3'(FINISH_CYCLES);
+          end
+        end
+        LOG_PCP, LOG_FLOW: begin
+          half_q <= !half_q;
+          if (half_q) begin
+            row_q <= last_row ? '0 : row_q + 1'b1;
+            if (last_row) begin
+              phase_q <= (phase_q == LOG_PCP) ? LOG_FLOW : LOG_FINISH;
+            end
+          end
+        end
+        default: begin
+          finish_q <= finish_q - 1'b1;
+          if (finish_q == 3'd1) begin
+            phase_q <= LOG_IDLE;
+            done_q  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // captured row
+  logic c_valid_q;
+  logic c_flow_pass_q;
+  logic c_pcp_q;
+  lub_flow_key_t c_key_q;
+  pcp_entry_t c_old_q;
+  logic c_old_valid_q;
+  pcp_entry_t c_new_q;
+  logic c_new_valid_q;
+  lub_port_t c_port;
+  logic [PRIO_W-1:0] c_prio;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_flow_pass_q <= 1'b0;
+      c_pcp_q <= 1'b0;
+      c_key_q <= '0;
+      c_old_q <= '0;
+      c_old_valid_q <= 1'b0;
+      c_new_q <= '0;
+      c_new_valid_q <= 1'b0;
+    end else begin
+      c_valid_q <= capture;
+      if (capture) begin
+        c_flow_pass_q <= (phase_q == LOG_FLOW);
+        c_pcp_q <= log_rd_pcp_i;
+        c_key_q <= log_rd_key_i;
+        c_old_q <= pcp_entry(log_rd_old_i.kind, log_rd_old_i.dest, log_rd_old_i.cls);
+        c_old_valid_q <= log_rd_old_valid_i;
+        c_new_q <= pcp_entry(log_rd_new_i.kind, log_rd_new_i.dest, log_rd_new_i.cls);
+        c_new_valid_q <= log_rd_new_valid_i;
+      end
+    end
+  end
+
+  assign c_port = c_key_q[FLOW_KEY_W-1-:PORT_W];
+  assign c_prio = c_key_q[PRIO_W-1:0];
+
+  // PCP tables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < int'(NUM_PORTS); p++) begin
+        for (int c = 0; c < int'(NUM_PRIOS); c++) begin
+          pcp_cur_q[p][c]  <= pcp_entry(DEST_DROP, '0, PRIO_W'(c));
+          pcp_next_q[p][c] <= pcp_entry(DEST_DROP, '0, PRIO_W'(c));
+        end
+      end
+    end else begin
+      if (start_i) begin
+        pcp_next_q <= pcp_cur_q;
+      end else if (c_valid_q && !c_flow_pass_q && c_pcp_q && c_new_valid_q) begin
+        pcp_next_q[c_port][c_prio] <= c_new_q;
+      end
+      if (accept_i) begin
+        pcp_cur_q <= pcp_next_q;
+      end
+    end
+  end
+
+  // old and new queues of the row
+  pcp_entry_t [NUM_PRIOS-1:0] port_pcp_cur;
+  pcp_entry_t [NUM_PRIOS-1:0] port_pcp_next;
+
+  always_comb begin
+    port_pcp_cur  = '0;
+    port_pcp_next = '0;
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      if (c_port == PORT_W'(p)) begin
+        port_pcp_cur  = pcp_cur_q[p];
+        port_pcp_next = pcp_next_q[p];
+      end
+    end
+  end
+
+  logic [NUM_QUEUES-1:0] old_mask;
+  logic [NUM_QUEUES-1:0] new_mask;
+  logic [NUM_QUEUES-1:0] fence_mask;
+  logic row_dir;
+  logic row_relevant;
+  logic [LOCAL_QUEUES-1:0] local_fence;
+  logic [QUEUE_W-1:0] new_queue;
+
+  always_comb begin
+    if (c_pcp_q) begin
+      old_mask = c_old_valid_q ? dest_mask(c_old_q, groups_cur_i[MC_GROUP_W'(c_old_q.dest)]) : '0;
+      new_mask = c_new_valid_q ? dest_mask(c_new_q, groups_new_i[MC_GROUP_W'(c_new_q.dest)]) : '0;
+    end else begin
+      old_mask = c_old_valid_q ? dest_mask(c_old_q, groups_cur_i[MC_GROUP_W'(c_old_q.dest)]) :
+          fallback_mask(port_pcp_cur);
+      new_mask = c_new_valid_q ? dest_mask(c_new_q, groups_new_i[MC_GROUP_W'(c_new_q.dest)]) :
+          fallback_mask(port_pcp_next);
+    end
+
+    // frames of a radio port go uplink, frames of a distributed-unit port downlink
+    row_dir = port_is_du(c_port) ? 1'(DIR_DL) : 1'(DIR_UL);
+    if (row_dir == 1'(DIR_DL)) begin
+      old_mask[NUM_QUEUES-1:NUM_DL_QUEUES] = '0;
+      new_mask[NUM_QUEUES-1:NUM_DL_QUEUES] = '0;
+    end else begin
+      old_mask[NUM_DL_QUEUES-1:0] = '0;
+      new_mask[NUM_DL_QUEUES-1:0] = '0;
+    end
+    fence_mask = old_mask & ~new_mask;
+    local_fence = (row_dir == 1'(DIR_DL)) ? fence_mask[NUM_DL_QUEUES-1:0]
+                                           : LOCAL_QUEUES'(fence_mask[NUM_QUEUES-1:NUM_DL_QUEUES]);
+
+    new_queue = '0;
+    for (int q = int'(NUM_QUEUES) - 1; q >= 0; q--) begin
+      if (new_mask[q]) begin
+        new_queue = QUEUE_W'(q);
+      end
+    end
+    row_relevant = c_valid_q && (c_flow_pass_q != c_pcp_q);
+  end
+
+  logic m_valid_q;
+  logic m_need_q;
+  logic m_dir_q;
+  logic m_pcp_q;
+  lub_flow_key_t m_key_q;
+  logic [LOCAL_QUEUES-1:0] m_fence_q;
+  logic [QUEUE_W-1:0] m_queue_q;
+
+  // a hold is needed when the flow goes to one new queue while old frames wait in another; the
+  // queue manager appends a side list to one queue, so a flow that can reach several new queues
+  // gets no hold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+      m_need_q  <= 1'b0;
+      m_dir_q   <= 1'b0;
+      m_pcp_q   <= 1'b0;
+      m_key_q   <= '0;
+      m_fence_q <= '0;
+      m_queue_q <= '0;
+    end else begin
+      m_valid_q <= row_relevant;
+      m_need_q  <= row_relevant && $onehot(new_mask) && (fence_mask != '0);
+      m_dir_q   <= row_dir;
+      m_pcp_q   <= c_pcp_q;
+      m_key_q   <= c_key_q;
+      m_fence_q <= local_fence;
+      m_queue_q <= new_queue;
+    end
+  end
+
+  // hold table; a released hold stays valid until its side list is appended, so that no later
+  // frame of the flow can reach the new queue ahead of it
+  hold_state_e [NUM_DIRS-1:0][NUM_HOLDS-1:0] state_q;
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] pcp_hold_q;
+  lub_flow_key_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] key_q;
+  lub_epoch_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] epoch_q;
+  lub_queue_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] queue_q;
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] mask_q;
+  logic [NUM_DIRS-1:0][LOCAL_QUEUES-1:0][15:0] fence_q;
+  logic [NUM_DIRS-1:0][LOCAL_QUEUES-1:0] passed;
+  logic [NUM_DIRS-1:0][LOCAL_QUEUES-1:0] fence_load;
+  logic drain_q;
+  logic remap_full_q;
+  logic hold_pending_q;
+  logic key_taken;
+  logic free_found;
+  logic [HOLD_W-1:0] free_slot;
+
+  // fences are passed when the dequeues reach them, in serial order
+  always_comb begin
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      for (int i = 0; i < int'(LOCAL_QUEUES); i++) begin
+        int unsigned queue;
+        queue = (d == int'(DIR_UL)) ? NUM_DL_QUEUES + i : i;
+        if (queue < NUM_QUEUES) begin
+          passed[d][i] = !epoch_before(deq_frames_i[queue], fence_q[d][i]);
+        end else begin
+          passed[d][i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fence_load = '0;
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+        if (drain_q && state_q[d][s] == HOLD_ACTIVE) begin
+          fence_load[d] = fence_load[d] | mask_q[d][s];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    key_taken  = 1'b0;
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int s = int'(NUM_HOLDS) - 1; s >= 0; s--) begin
+      if (state_q[m_dir_q][s] == HOLD_FREE) begin
+        free_found = 1'b1;
+        free_slot  = HOLD_W'(s);
+      end
+      if (!(state_q[m_dir_q][s] inside {HOLD_FREE, HOLD_STAGED})
+          && pcp_hold_q[m_dir_q][s] == m_pcp_q && key_q[m_dir_q][s] == m_key_q) begin
+        key_taken = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+      remap_full_q <= 1'b0;
+      hold_pending_q <= 1'b0;
+      state_q <= '0;
+      pcp_hold_q <= '0;
+      key_q <= '0;
+      epoch_q <= '0;
+      queue_q <= '0;
+      mask_q <= '0;
+      fence_q <= '0;
+    end else begin
+      drain_q <= drain_i;
+
+      // any change to a key that still has a hold is refused, needed or not
+      if (start_i) begin
+        remap_full_q   <= 1'b0;
+        hold_pending_q <= 1'b0;
+      end else begin
+        if (m_valid_q && key_taken) begin
+          hold_pending_q <= 1'b1;
+        end
+        if (m_need_q && !free_found) begin
+          remap_full_q <= 1'b1;
+        end
+      end
+
+      // fences are taken once the old epoch has left ingress
+      for (int d = 0; d < int'(NUM_DIRS); d++) begin
+        for (int i = 0; i < int'(LOCAL_QUEUES); i++) begin
+          int unsigned queue;
+          queue = (d == int'(DIR_UL)) ? NUM_DL_QUEUES + i : i;
+          if (fence_load[d][i] && queue < NUM_QUEUES) begin
+            fence_q[d][i] <= enq_frames_i[queue];
+          end
+        end
+      end
+
+      for (int d = 0; d < int'(NUM_DIRS); d++) begin
+        for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+          unique case (state_q[d][s])
+            HOLD_FREE: begin
+              if (m_need_q && free_found && m_dir_q == 1'(d) && free_slot == HOLD_W'(s)) begin
+                state_q[d][s] <= HOLD_STAGED;
+                pcp_hold_q[d][s] <= m_pcp_q;
+                key_q[d][s] <= m_key_q;
+                queue_q[d][s] <= m_queue_q;
+                mask_q[d][s] <= m_fence_q;
+              end
+            end
+            HOLD_STAGED: begin
+              if (refuse_i) begin
+                state_q[d][s] <= HOLD_FREE;
+              end else if (accept_i) begin
+                state_q[d][s] <= HOLD_ACTIVE;
+                epoch_q[d][s] <= accept_epoch_i;
+              end
+            end
+            HOLD_ACTIVE: begin
+              if (drain_q) begin
+                state_q[d][s] <= HOLD_FENCED;
+              end
+            end
+            HOLD_FENCED: begin
+              if ((mask_q[d][s] & ~passed[d]) == '0) begin
+                state_q[d][s] <= HOLD_RELEASING;
+              end
+            end
+            HOLD_RELEASING: state_q[d][s] <= HOLD_CLEARING;
+            default: begin
+              if (!hold_parked_i[d][s]) begin
+                state_q[d][s] <= HOLD_FREE;
+              end
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+        hold_o[d][s].valid = (state_q[d][s] != HOLD_FREE) && (state_q[d][s] != HOLD_STAGED);
+        hold_o[d][s].pcp_hold = pcp_hold_q[d][s];
+        hold_o[d][s].key = key_q[d][s];
+        hold_o[d][s].epoch = epoch_q[d][s];
+        hold_o[d][s].new_queue = queue_q[d][s];
+        hold_release_o[d][s] = (state_q[d][s] == HOLD_RELEASING);
+      end
+    end
+  end
+
+  assign done_o = done_q;
+  assign remap_full_o = remap_full_q;
+  assign hold_pending_o = hold_pending_q;
+
+  `LUB_ASSERT(StartWhileIdle, start_i |-> phase_q == LOG_IDLE)
+  `LUB_ASSERT(OutcomeAfterCheck, accept_i || refuse_i |-> phase_q == LOG_IDLE && !c_valid_q)
+  `LUB_ASSERT(AcceptOrRefuse, !(accept_i && refuse_i))
+  `LUB_ASSERT(LogRowInRange, capture |-> row_q < log_count_i)
+  for (genvar d = 0; d < NUM_DIRS; d++) begin : g_dir_check
+    for (genvar s = 0; s < NUM_HOLDS; s++) begin : g_slot_check
+      `LUB_ASSERT(ReleaseWhileValid, hold_release_o[d][s] |-> hold_o[d][s].valid)
+      `LUB_ASSERT(HoldStableWhileValid,
+                  hold_o[d][s].valid && $past(hold_o[d][s].valid) |-> $stable(hold_o[d][s]))
+    end
+  end
+
+endmodule
