@@ -35,6 +35,7 @@ module lub_adm
     input  lub_queue_cfg_t [ NUM_QUEUES-1:0]                queue_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lub_pp_cfg_t    [     NUM_PP-1:0]                pp_cfg_i,
+    input  logic                                            epoch_bank_i,
     input  logic           [            1:0][NUM_PORTS-1:0] port_enable_i,
     input  logic           [ NUM_QUEUES-1:0]                queue_enable_i,
     input  lub_mc_groups_t [            1:0]                mc_groups_i,
@@ -106,8 +107,6 @@ module lub_adm
   // admission pipelines, uplink decided first within a cycle
   logic [NUM_DIRS-1:0] chg_valid;
   lub_charge_t [NUM_DIRS-1:0] chg;
-  logic [NUM_RU-1:0] ul_bank;
-  logic [NUM_DU-1:0] dl_bank;
   logic [NUM_DIRS-1:0] dir_lossless_drop;
 
   lub_adm_pipe #(
@@ -152,7 +151,6 @@ module lub_adm
       .prior_charge_i ('0),
       .chg_valid_o    (chg_valid[DIR_UL]),
       .chg_o          (chg[DIR_UL]),
-      .frame_bank_o   (ul_bank),
       .lossless_drop_o(dir_lossless_drop[DIR_UL])
   );
 
@@ -198,7 +196,6 @@ module lub_adm
       .prior_charge_i (chg[DIR_UL]),
       .chg_valid_o    (chg_valid[DIR_DL]),
       .chg_o          (chg[DIR_DL]),
-      .frame_bank_o   (dl_bank),
       .lossless_drop_o(dir_lossless_drop[DIR_DL])
   );
 
@@ -385,17 +382,10 @@ module lub_adm
       .resv_pending_o     (resv_pending_o)
   );
 
-  // xoff follows the port enable of the bank of each port's latest frame
-  logic [NUM_PORTS-1:0] frame_bank;
+  // a port disabled by the current epoch stops asking for pause at once
   logic [NUM_PORTS-1:0] port_on;
 
-  assign frame_bank = {dl_bank, ul_bank};
-
-  always_comb begin
-    for (int p = 0; p < int'(NUM_PORTS); p++) begin
-      port_on[p] = port_enable_i[frame_bank[p]][p];
-    end
-  end
+  assign port_on = port_enable_i[epoch_bank_i];
 
   lub_adm_xoff u_xoff (
       .clk_i        (clk_i),

@@ -63,7 +63,6 @@ module lub_adm_pipe
     output logic                                            chg_valid_o,
     output lub_charge_t                                     chg_o,
     // epoch bank of the latest frame of each ingress port
-    output logic           [     NUM_IN-1:0]                frame_bank_o,
     output logic                                            lossless_drop_o
 );
 
@@ -187,7 +186,6 @@ module lub_adm_pipe
   logic [NUM_IN-1:0][NUM_RU-1:0] frame_members_q;
   lub_drop_e [NUM_IN-1:0] frame_drop_q;
   logic [NUM_IN-1:0][ALPHA_W-1:0] frame_alpha_q;
-  logic [NUM_IN-1:0] frame_bank_q;
   logic [NUM_IN-1:0] budget_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,14 +195,12 @@ module lub_adm_pipe
       frame_members_q <= '0;
       frame_drop_q    <= {NUM_IN{DROP_NONE}};
       frame_alpha_q   <= '0;
-      frame_bank_q    <= '0;
     end else if (accept && in_hdr.first) begin
       frame_acct_q[in_idx]    <= first_acct;
       frame_lq_q[in_idx]      <= first_lq;
       frame_members_q[in_idx] <= first_members;
       frame_drop_q[in_idx]    <= first_drop;
       frame_alpha_q[in_idx]   <= alpha_i[first_lq];
-      frame_bank_q[in_idx]    <= in_bank;
     end
   end
 
@@ -431,7 +427,6 @@ module lub_adm_pipe
 
   assign lossless_drop_o = ev_valid_o && ev_o.abort && (ev_o.drop == DROP_BUDGET) &&
       ev_o.charge.acct.lossless;
-  assign frame_bank_o = frame_bank_q;
 
   // handshakes
   `LUB_ASSERT(InPortOfDirection, in_valid_i |-> 32'(in_hdr.port) - PORT_BASE < NUM_IN)

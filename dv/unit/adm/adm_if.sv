@@ -23,6 +23,7 @@ interface adm_if
   logic           [  NUM_PRIOS-1:0]                lossless;
   lub_queue_cfg_t [ NUM_QUEUES-1:0]                queue_cfg;
   lub_pp_cfg_t    [     NUM_PP-1:0]                pp_cfg;
+  logic                                            epoch_bank;
   logic           [            1:0][NUM_PORTS-1:0] port_enable;
   logic           [ NUM_QUEUES-1:0]                queue_enable;
   lub_mc_groups_t [            1:0]                mc_groups;

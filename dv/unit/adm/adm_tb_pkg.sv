@@ -55,6 +55,7 @@ package adm_tb_pkg;
     logic [NUM_PRIOS-1:0] lossless;
     int alpha[NUM_QUEUES];
     bit port_enable[2][NUM_PORTS];
+    int epoch_bank;
     bit queue_enable[NUM_QUEUES];
     logic [NUM_RU-1:0] mc_groups[2][NUM_MC_GROUPS];
     int xoff_level[NUM_PP];
@@ -86,7 +87,6 @@ package adm_tb_pkg;
     lub_drop_e frame_drop[NUM_PORTS];
     bit out_of_budget[NUM_PORTS];
     int frame_written[NUM_PORTS];
-    int latest_bank[NUM_PORTS];
 
     // outcomes seen
     int budget_drops;
@@ -97,9 +97,6 @@ package adm_tb_pkg;
       lub_partition_t part;
       part = partition_reset();
       load(part);
-      for (int p = 0; p < int'(NUM_PORTS); p++) begin
-        latest_bank[p] = 0;
-      end
     endfunction
 
     function void load(lub_partition_t part);
@@ -196,7 +193,7 @@ package adm_tb_pkg;
         cls   = pp % NUM_PRIOS;
         raise = (pp_headroom[pp] > 0) || (lossless[cls] && (pp_cells[pp] >= xoff_level[pp]));
         clear = (pp_headroom[pp] == 0) && (!lossless[cls] || (pp_cells[pp] < xon_level[pp]));
-        if (!port_enable[latest_bank[port]][port]) begin
+        if (!port_enable[epoch_bank][port]) begin
           xoff[pp] = 0;
         end else if (xoff[pp]) begin
           xoff[pp] = !clear;
@@ -224,7 +221,6 @@ package adm_tb_pkg;
       cls = int'(res.dest.cls);
       drop = DROP_NONE;
       members = '0;
-      latest_bank[port] = bank;
       if (!port_enable[bank][port]) begin
         drop = DROP_DISABLED;
       end else if (res.dest.kind == DEST_UNICAST) begin
@@ -417,6 +413,7 @@ package adm_tb_pkg;
       for (int b = 0; b < 2; b++) begin
         for (int p = 0; p < int'(NUM_PORTS); p++) begin
           vif.port_enable[b][p] = model.port_enable[b][p];
+          vif.epoch_bank = 1'(model.epoch_bank);
         end
         for (int g = 0; g < int'(NUM_MC_GROUPS); g++) begin
           vif.mc_groups[b][g] = model.mc_groups[b][g];

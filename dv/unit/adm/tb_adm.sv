@@ -31,6 +31,7 @@ module tb_adm;
       .lossless_i         (vif.lossless),
       .queue_cfg_i        (vif.queue_cfg),
       .pp_cfg_i           (vif.pp_cfg),
+      .epoch_bank_i       (vif.epoch_bank),
       .port_enable_i      (vif.port_enable),
       .queue_enable_i     (vif.queue_enable),
       .mc_groups_i        (vif.mc_groups),
