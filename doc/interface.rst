@@ -242,14 +242,18 @@ Admission decides for every cell, in arrival order per direction, which budget i
      - lossless only
      - headroom cells of the port-priority < its headroom limit
 
-Alpha is 2^(ALPHA - 6) for the queue's code 0 to 9, so from 1/64 to 8, and the product is formed by shifting the free shared count. A cell with no budget is dropped with the rest of its frame. The cells of that frame already written are returned, and the frame is never enqueued. A dropped lossless frame is counted, and sets IRQ_STATUS.LOSSLESS_DROP. Each cell's charge is recorded with it, and the same charge is returned when the cell is read out or discarded.
+Every budget has a target and a carved amount (see Partition changes), and admission uses the smaller of the two as the limit. The free shared cells of pool k are F = carved size of pool k, less the carved minimums of its queues and the carved reservations of its groups, less the shared cells charged in k. The shared-space test is F > 0 and shared cells of the queue < floor(F x 2^a / 64), where a is the queue's ALPHA code (0 to 9, so alpha runs from 1/64 to 8, and codes above 9 act as 9). The product is formed by shifting.
+
+The accounting identity of a frame is fixed at its first cell: its queue, the pool of that queue, its group, ingress port and class, whether the class is lossless, and the queue's alpha code. A multicast frame is charged once for each cell, to the queue of its lowest member port with the entry's class as priority.
+
+When both directions decide a cell in the same cycle, the uplink is charged first, so two cells never take the last unit of one budget. A release reaches admission two cycles after the cell is read out or discarded. The exact cycle in which a budget frees up is therefore not visible at the ports, and a model must accept a drop decided against the occupancy of any of the last few cycles. A cell with no budget is dropped with the rest of its frame. The cells of that frame already written are returned, and the frame is never enqueued. A dropped lossless frame is counted, and sets IRQ_STATUS.LOSSLESS_DROP. Each cell's charge is recorded with it, and the same charge is returned when the cell is read out or discarded.
 
 Lossless cells are never charged to shared space, so lossless occupancy never exceeds the minimums, reservations and headroom.
 
 Flow control
 ------------
 
-Each lossless ingress port-priority keeps its occupancy (cells charged and not yet returned). Its XOFF output bit is set when the occupancy reaches the XOFF threshold of PP_THRESH or when any of its cells is charged to headroom. It is cleared when the occupancy is below the XON threshold and its headroom charge is zero. XOFF can change in the middle of a frame. The link partner finishes the frame it is sending, and the headroom absorbs it. A disabled port holds its XOFF outputs low.
+Each lossless ingress port-priority keeps its occupancy (lossless cells charged and not yet returned). Its XOFF output bit is set when the occupancy reaches the XOFF threshold of PP_THRESH or when any of its cells is charged to headroom. It is cleared when the occupancy is below the XON threshold and its headroom charge is zero. Between the two it keeps its value. XOFF follows a charge about two cycles after the cell is decided. XOFF can change in the middle of a frame. The link partner finishes the frame it is sending, and the headroom absorbs it. A disabled port holds its XOFF outputs low.
 
 A pause-state bit set on an egress port stops new frames of that priority from being selected or started on the port. A frame already started is never cut.
 
@@ -279,84 +283,107 @@ Downlink frames can go to a multicast group of RU ports (MC_GROUP registers, sta
 Reconfiguration
 ---------------
 
-Software changes tables and partitions while traffic runs, in three calls.
+Software changes tables, enables and the partition while traffic runs, with three calls built from register accesses.
 
-stage
-   Write the entry and a STAGE command. For example, ``stage flow 0x0123 queue 5`` on port 0 writes STAGE_KEY = 0x0_0123, STAGE_DEST = 0x0000_0500 plus the class and group, and STAGE_CMD = 1, then polls STAGE_STATUS until BUSY is clear and checks ERROR. Staged entries go into the shadow bank and into a staging log of 32 entries. Staging an entry the log already holds updates its log row.
+Stage, for example ``stage flow 0x0123 queue 5`` on ingress port 9:
 
-commit
-   Write the mask of the ports whose tables or enables change to COMMIT, then poll COMMIT_STATUS until CHECKING is clear. With ERROR zero the commit is accepted and EPOCH holds the new epoch, for example ``commit ports 0x200`` returns epoch 7. Frames that start after the acceptance take the new epoch on every port. The staged port and queue enables, multicast groups and partition take effect with the commit.
+#. Read STAGE_STATUS until BUSY is 0.
+#. Write STAGE_KEY = 0x0009_0123 (port in bits 19:16, flow identifier in bits 15:0).
+#. Write STAGE_DEST = 0x0000_0500 (unicast, queue 5, class 0, group 0). The class and group go in their fields.
+#. Write STAGE_CMD = 1.
+#. Read STAGE_STATUS until BUSY is 0. ERROR 0 means the entry is staged, and LOG_COUNT has grown by one unless the key was already staged.
 
-wait
-   Poll APPLIED_EPOCH until it is at or past the epoch in serial-number order (``wait 7``). It then holds that every named port has crossed (its ingress has no frame of an older epoch before the enqueue, and its egress is between frames) and every flush of the commit has returned its cells.
+Commit, for example ``commit ports 0x200``, which returns epoch 7 when the current epoch is 6:
 
-A commit completes, and BUSY clears, when every frame that started under the old epoch has been enqueued or dropped and the staging log has been copied into the old bank. Staging is open again from then on. Each named port crosses within 1,300 cycles of the acceptance when the frames in progress arrive and leave at line rate. CROSS_TIME of each port reports the cycles it took.
+#. Write COMMIT = 0x0000_0200.
+#. Read COMMIT_STATUS until CHECKING is 0.
+#. With ERROR 0 the commit was accepted and EPOCH holds the new epoch. Otherwise ERROR, OVER and OVER_INDEX give the reason, nothing was applied, and the staged entries are kept.
 
-A staged flow or PCP entry whose destination changed gives a remap hold, so that the flow's order is kept. Frames of the flow with the new epoch wait on a side list until every frame of the flow enqueued to the old queue under the old epoch has left, and then move to the new queue in one step. Other flows in the old and new queues are never held.
+Wait, for example ``wait 7``:
 
-A disabled port drops new ingress frames at their first cell, holds its XOFF outputs low, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. After the wait on such a commit, with no other traffic, QUEUE_DEPTH reads zero and FREE_CELLS reads 16,384.
+#. Read APPLIED_EPOCH until it is 7 or later in serial-number order on 16 bits. Instead of polling, software can enable IRQ_STATUS.COMMIT_APPLIED and wait for the interrupt.
 
-Partition changes (POOL_SIZE, HEADROOM_REGION, RESV, QUEUE_MIN, PP_HEADROOM) are checked at commit and then carved as occupancy allows. A shrink takes effect for admission at once, and the old carve is held until the cells charged to it fall to the new value. A growth is carved only as the pool has free shared space, and admission uses the carved amount until it reaches the target. PART_PENDING, RESV_PENDING and QMIN_PENDING show the changes not yet complete.
+To drain a radio port p, software writes PORT_ENABLE with bit p clear, commits with bit p in the mask, waits, and then reads zero in QUEUE_DEPTH of the port's queues and 16,384 in FREE_CELLS when no other traffic is present.
 
-Error codes
------------
+Staging
+~~~~~~~
 
-.. list-table:: STAGE_STATUS.ERROR
+A flow entry is staged into the way or CAM entry that already holds its key, else the lowest free way of its bucket, else the lowest free CAM entry, in the bank that the next epoch will use. A removal clears the entry that holds the key. A PCP entry replaces the entry of port key[19:16] and PCP key[2:0]. Every staged entry takes a row of the 32-row staging log with its old and new contents, and staging a key that already has a row updates that row. An abort restores every logged entry to its old contents and empties the log.
+
+A staging command takes a few core cycles, during which STAGE_STATUS.BUSY is set. A write to STAGE_CMD while BUSY is set completes with PSLVERR and has no effect. The errors are checked in the order BUSY, ARG, ABSENT, FULL, LOG (see Error codes), and the first that applies ends the command. A command that ends with an error changes nothing.
+
+Commit checks
+~~~~~~~~~~~~~
+
+A commit request is checked in the order below, and the first failure is reported. The first three are decided at once, and the others take between 100 and 135 core cycles, during which COMMIT_STATUS.CHECKING is set. While CHECKING is set, a second write to COMMIT and any write to a staged register complete with PSLVERR and have no effect.
+
+.. list-table::
    :header-rows: 1
 
-   * - Code
-     - Name
-     - Cause
-   * - 0
-     - OK
-     -
+   * - Order
+     - Code
+     - Refused when
    * - 1
-     - FULL
-     - The key's bucket and the CAM are full.
+     - BUSY (1)
+     - the previous accepted commit has not completed or has not been applied
    * - 2
-     - LOG_FULL
-     - The staging log holds 32 entries.
+     - STAGING (7)
+     - a staging command or a replay is running
    * - 3
-     - BUSY
-     - A commit is pending, so staging and abort are closed.
+     - UNNAMED_PORT (2)
+     - a staged flow or PCP entry belongs to an ingress port outside the mask
    * - 4
-     - ARG
-     - The port is above 9, a PCP key has bits 15:3 set, or the destination is out of range.
+     - OVERCOMMIT (3)
+     - for some pool k the minimums of the queues in k plus the reservations of the groups in k exceed POOL_SIZE[k] (OVER 1, OVER_INDEX k, lowest k first), else the headroom limits together exceed HEADROOM_REGION (OVER 2), else the pool sizes plus the headroom region exceed 16,384 (OVER 3)
    * - 5
-     - ABSENT
-     - A removed flow entry is not in the table.
+     - REMAP_FULL (4)
+     - the remaps need more holds in one direction than that direction has free (16 per direction)
+   * - 6
+     - HOLD_PENDING (5)
+     - a logged flow or PCP entry names a key that still has a hold from an earlier commit
 
-A command that ends with an error changes nothing and sets IRQ_STATUS.STAGE_ERROR.
+A commit with nothing staged is allowed and still advances the epoch.
 
-.. list-table:: COMMIT_STATUS.ERROR
+Commit timing
+~~~~~~~~~~~~~
+
+.. list-table::
    :header-rows: 1
 
-   * - Code
-     - Name
-     - Cause
-   * - 0
-     - OK
-     - The commit was accepted.
-   * - 1
-     - BUSY
-     - The previous commit has not completed.
-   * - 2
-     - UNNAMED_PORT
-     - A staged entry belongs to an ingress port outside the mask.
-   * - 3
-     - OVERCOMMIT
-     - The staged partition does not fit. OVER is 1 for a pool (OVER_INDEX gives it), 2 for the headroom region and 3 for the buffer.
-   * - 4
-     - REMAP_FULL
-     - The remaps need more than 16 holds.
-   * - 5
-     - HOLD_PENDING
-     - A remapped flow still has a hold from an earlier commit.
-   * - 7
-     - STAGING
-     - A staging command is running.
+   * - Point
+     - When
+     - What happens
+   * - acceptance
+     - end of the checks
+     - EPOCH increments in the next cycle, and every frame whose first beat is accepted after that takes the new epoch, on every port. The staged partition is loaded for carving, the port enables and multicast groups take effect for frames of the new epoch, and the queue enables take effect at once. The holds of the commit become active. CROSS_TIME of every port reads 0xFFFF.
+   * - crossing of a named port
+     - its ingress has no frame of the old epoch between first beat and enqueue or drop, and its egress is between frames
+     - CROSS_TIME of the port holds the core cycles since acceptance, saturating at 0xFFFE.
+   * - completion
+     - every frame of the old epoch on every port has been enqueued or dropped, and the staging log has been copied into the old bank
+     - Staging is open again.
+   * - application
+     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty with its cells returned
+     - APPLIED_EPOCH takes the commit's epoch and IRQ_STATUS.COMMIT_APPLIED is set. COMMIT_STATUS.BUSY clears once completion and application have both happened.
 
-A refused commit changes nothing and sets IRQ_STATUS.COMMIT_ERROR.
+Each named port crosses within 1,300 cycles of acceptance when the frames in progress arrive and leave at line rate. The return of cells after a flush runs at about one cell per cycle and is not part of the crossing.
+
+Remap holds
+~~~~~~~~~~~
+
+A staged entry whose frames go to exactly one new queue, and which had some other old queue, gives a remap hold, so that the order of its flow is kept. The old queues of a flow entry are the queue of its old entry, or for a flow that had no entry every queue that the port's committed PCP table reaches. The new queue of a removed flow entry is its PCP fallback. A PCP entry gives a hold keyed by port and PCP. A multicast destination counts as the queue of its class on each member port.
+
+While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table) with the new epoch wait on a side list instead of their queue. When every frame of the old epoch has been enqueued or dropped, the number of frames enqueued so far to each old queue becomes its fence. When every old queue has dequeued (sent or flushed) up to its fence, the side list is appended to the new queue in one step, and later frames go to the queue directly. Other flows in the old and new queues are never held.
+
+Enables and flushes
+~~~~~~~~~~~~~~~~~~~
+
+A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. After the wait on such a commit, with no other traffic, QUEUE_DEPTH reads zero and FREE_CELLS reads 16,384.
+
+Partition changes
+~~~~~~~~~~~~~~~~~
+
+Partition changes (POOL_SIZE, HEADROOM_REGION, RESV, QUEUE_MIN, PP_HEADROOM) take effect at acceptance and are then carved as occupancy allows. Each item has a target and a carved amount, and admission uses the smaller of the two. A shrink therefore takes effect for admission at once, while the carve is held until the cells charged to it fall to the new value. A growth is carved only as the pool has free shared space, so admission uses the carved amount until it reaches the target. A minimum or reservation moved to another pool has an effective size of zero until its carve has moved. PART_PENDING, RESV_PENDING and QMIN_PENDING show the changes not yet complete.
 
 Requests that meet
 ------------------
@@ -397,3 +424,5 @@ Where two requests can meet on one address or resource, the outcome is as follow
      - The bit stays set.
    * - A cell freed in the cycle both writers take the last free cells
      - Both writes are granted, and the freed cell is available in the next cycle.
+
+.. include:: registers.rst
