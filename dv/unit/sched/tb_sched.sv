@@ -1,0 +1,431 @@
+module tb_sched
+  import lub_pkg::*;
+#(
+    parameter bit SHAPER_EN = 1'b1
+);
+
+  localparam int unsigned MAX_CYCLES = 250000;
+  localparam longint ONE = 64'sd1 << RATE_FRAC_W;
+
+  // reference model of one port scheduler, in plain integers
+  class sched_model;
+    bit shaper_en;
+
+    bit head_valid[NUM_PRIOS];
+    int head_len[NUM_PRIOS];
+    bit pause[NUM_PRIOS];
+    bit queue_enable[NUM_PRIOS];
+    bit port_enable;
+    bit strict[NUM_PRIOS];
+    int quantum[NUM_PRIOS];
+    longint queue_rate[NUM_PRIOS];
+    longint queue_burst[NUM_PRIOS];
+    longint port_rate;
+    longint port_burst;
+    int overhead;
+    bit lookahead;
+
+    longint deficit[NUM_PRIOS];
+    int last_served;
+    longint queue_tokens[NUM_PRIOS];
+    longint port_tokens;
+    bit port_charge;
+    longint port_cost;
+
+    bit eligible[NUM_PRIOS];
+    int strict_idx;
+    int drr_idx;
+    bit valid;
+    int prio;
+    bit is_strict;
+
+    function new(bit shaper_en);
+      this.shaper_en = shaper_en;
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (deficit[q]) begin
+        deficit[q] = 0;
+        queue_tokens[q] = 0;
+      end
+      last_served = 0;
+      port_tokens = 0;
+      port_charge = 0;
+      port_cost   = 0;
+    endfunction
+
+    function void predict();
+      foreach (eligible[q]) begin
+        eligible[q] = head_valid[q] && !pause[q] && queue_enable[q] && port_enable;
+        if (shaper_en && (queue_tokens[q] < 0 || port_tokens < 0)) eligible[q] = 0;
+      end
+      strict_idx = -1;
+      for (int q = NUM_PRIOS - 1; q >= 0; q--) begin
+        if (eligible[q] && strict[q]) begin
+          strict_idx = q;
+          break;
+        end
+      end
+      drr_idx = -1;
+      for (int k = 0; k < NUM_PRIOS; k++) begin
+        int q = (last_served + k) % NUM_PRIOS;
+        if (eligible[q] && !strict[q] && deficit[q] > 0) begin
+          drr_idx = q;
+          break;
+        end
+      end
+      is_strict = (strict_idx >= 0);
+      valid = is_strict || (drr_idx >= 0 && lookahead);
+      prio = is_strict ? strict_idx : drr_idx;
+    endfunction
+
+    function longint bucket(longint tokens, longint rate, longint burst, bit charge, longint cost);
+      longint filled;
+      if (rate == 0) return 0;
+      filled = tokens + rate;
+      if (filled > burst * ONE) filled = burst * ONE;
+      if (charge) filled -= cost * ONE;
+      return filled;
+    endfunction
+
+    function void update(bit take);
+      bit candidates = 0;
+      foreach (eligible[q]) if (eligible[q] && !strict[q]) candidates = 1;
+      if (take && !is_strict) begin
+        deficit[prio] -= head_len[prio];
+        last_served = prio;
+      end else if (candidates && drr_idx < 0) begin
+        foreach (deficit[q]) if (deficit[q] <= 0) deficit[q] += quantum[q];
+      end
+      if (shaper_en) begin
+        foreach (queue_tokens[q]) begin
+          queue_tokens[q] = bucket(
+              queue_tokens[q],
+              queue_rate[q],
+              queue_burst[q],
+              take && prio == q,
+              head_len[q] + overhead
+          );
+        end
+        port_tokens = bucket(port_tokens, port_rate, port_burst, port_charge, port_cost);
+        port_charge = take;
+        if (take) port_cost = head_len[prio] + overhead;
+      end
+    endfunction
+  endclass
+
+  logic                                            clk;
+  logic                                            rst_n;
+  logic           [NUM_PRIOS-1:0]                  head_valid;
+  logic           [NUM_PRIOS-1:0][FRAME_LEN_W-1:0] head_len;
+  logic           [NUM_PRIOS-1:0]                  pause;
+  logic           [NUM_PRIOS-1:0]                  queue_enable;
+  logic                                            port_enable;
+  lub_queue_cfg_t [NUM_PRIOS-1:0]                  queue_cfg;
+  lub_port_cfg_t                                   port_cfg;
+  logic                                            sel_valid;
+  logic           [   PRIO_W-1:0]                  sel_prio;
+  logic                                            sel_strict;
+  logic                                            sel_ready;
+  logic                                            lookahead_ok;
+
+  lub_sched #(
+      .SHAPER_EN(SHAPER_EN)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .head_valid_i  (head_valid),
+      .head_len_i    (head_len),
+      .pause_i       (pause),
+      .queue_enable_i(queue_enable),
+      .port_enable_i (port_enable),
+      .queue_cfg_i   (queue_cfg),
+      .port_cfg_i    (port_cfg),
+      .sel_valid_o   (sel_valid),
+      .sel_prio_o    (sel_prio),
+      .sel_strict_o  (sel_strict),
+      .sel_ready_i   (sel_ready),
+      .lookahead_ok_i(lookahead_ok)
+  );
+
+  sched_model model;
+
+  // traffic settings of the running phase
+  int backlog[NUM_PRIOS];
+  int min_len;
+  int max_len;
+  int ready_percent;
+  int lookahead_percent;
+  int pause_percent;
+  int empty_percent;
+  bit check_strict;
+
+  // measurements
+  longint served_bytes[NUM_PRIOS];
+  longint wire_bytes[NUM_PRIOS];
+  longint cycles;
+  int errors;
+  int selections;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    #(MAX_CYCLES * 10);
+    $error("watchdog: the test did not finish in %0d cycles", MAX_CYCLES);
+    $finish;
+  end
+
+  function automatic int draw_len();
+    return $urandom_range(max_len, min_len);
+  endfunction
+
+  // model inputs from the signals of this cycle
+  function automatic void load_model();
+    foreach (model.head_valid[q]) begin
+      model.head_valid[q] = head_valid[q];
+      model.head_len[q] = int'(head_len[q]);
+      model.pause[q] = pause[q];
+      model.queue_enable[q] = queue_enable[q];
+      model.strict[q] = queue_cfg[q].strict;
+      model.quantum[q] = int'(queue_cfg[q].quantum);
+      model.queue_rate[q] = longint'(queue_cfg[q].shaper_rate);
+      model.queue_burst[q] = longint'(queue_cfg[q].shaper_burst);
+    end
+    model.port_enable = port_enable;
+    model.port_rate = longint'(port_cfg.shaper_rate);
+    model.port_burst = longint'(port_cfg.shaper_burst);
+    model.overhead = int'(port_cfg.wire_overhead);
+    model.lookahead = lookahead_ok;
+  endfunction
+
+  // one clock cycle: compare with the model, answer, advance
+  task automatic step();
+    bit take;
+    int strict_top;
+
+    #1;
+    load_model();
+    model.predict();
+    if (sel_valid !== model.valid || (model.valid && (sel_prio !== PRIO_W'(model.prio)
+        || sel_strict !== model.is_strict))) begin
+      errors++;
+      if (errors <= 10) begin
+        $error("cycle %0d: selection %b/%0d/%b, model %b/%0d/%b", cycles, sel_valid, sel_prio,
+               sel_strict, model.valid, model.prio, model.is_strict);
+      end
+    end
+
+    // properties that need no model
+    if (sel_valid && pause[sel_prio]) begin
+      errors++;
+      $error("cycle %0d: paused priority %0d selected", cycles, sel_prio);
+    end
+    if (check_strict) begin
+      strict_top = -1;
+      for (int q = 0; q < NUM_PRIOS; q++) begin
+        if (head_valid[q] && !pause[q] && queue_enable[q] && port_enable && queue_cfg[q].strict) begin
+          strict_top = q;
+        end
+      end
+      if (strict_top >= 0 && !(sel_valid && sel_strict && sel_prio == PRIO_W'(strict_top))) begin
+        errors++;
+        $error("cycle %0d: strict priority %0d not selected first", cycles, strict_top);
+      end
+    end
+
+    sel_ready = sel_valid && ($urandom_range(99) < ready_percent);
+    take = sel_valid && sel_ready;
+    #1;
+    @(posedge clk);
+    model.update(take);
+    cycles++;
+    if (take) begin
+      selections++;
+      served_bytes[sel_prio] += longint'(head_len[sel_prio]);
+      wire_bytes[sel_prio] += longint'(head_len[sel_prio]) + longint'(port_cfg.wire_overhead);
+      if (backlog[sel_prio] > 0) backlog[sel_prio]--;
+    end
+    #1;
+
+    // queue heads and controls for the next cycle
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (take && sel_prio == PRIO_W'(q)) begin
+        head_len[q] = FRAME_LEN_W'(draw_len());
+      end
+      head_valid[q] = (backlog[q] != 0) && ($urandom_range(99) >= empty_percent);
+      if ($urandom_range(999) < pause_percent) begin
+        pause[q] = ~pause[q];
+      end
+    end
+    lookahead_ok = ($urandom_range(99) < lookahead_percent);
+  endtask
+
+  task automatic clear_counts();
+    foreach (served_bytes[q]) begin
+      served_bytes[q] = 0;
+      wire_bytes[q]   = 0;
+    end
+    cycles = 0;
+    selections = 0;
+  endtask
+
+  function automatic void set_traffic(int min_bytes, int max_bytes, int ready, int lookahead,
+                                      int pause_rate, int empty);
+    min_len = min_bytes;
+    max_len = max_bytes;
+    ready_percent = ready;
+    lookahead_percent = lookahead;
+    pause_percent = pause_rate;
+    empty_percent = empty;
+    foreach (backlog[q]) begin
+      backlog[q]  = -1;
+      head_len[q] = FRAME_LEN_W'(draw_len());
+    end
+    pause = '0;
+  endfunction
+
+  function automatic void check_share(string what, int q, real measured, real expected);
+    real ratio = measured / expected;
+    $display("%s queue %0d: measured %0.4f, expected %0.4f, ratio %0.4f", what, q, measured,
+             expected, ratio);
+    if (ratio < 0.98 || ratio > 1.02) begin
+      errors++;
+      $error("%s of queue %0d off by more than 2 %%", what, q);
+    end
+  endfunction
+
+  initial begin
+    int quanta[NUM_PRIOS];
+    longint total;
+    longint quantum_sum;
+
+    quanta = '{1500, 3000, 4500, 6000, 2000, 2500, 9000, 1024};
+
+    model = new(SHAPER_EN);
+    errors = 0;
+    check_strict = 1'b0;
+    rst_n = 1'b0;
+    sel_ready = 1'b0;
+    lookahead_ok = 1'b1;
+    port_enable = 1'b1;
+    queue_enable = '1;
+    head_valid = '0;
+    head_len = '0;
+    pause = '0;
+    port_cfg = port_cfg_reset();
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_cfg[q] = queue_cfg_reset();
+    end
+    set_traffic(64, 1518, 100, 100, 0, 0);
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    model.reset();
+
+    // strict priority with pause, disables and random quanta
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_cfg[q].strict  = (q >= 5);
+      queue_cfg[q].quantum = QUANTUM_W'($urandom_range(4000, 64));
+    end
+    set_traffic(64, 9216, 70, 60, 20, 30);
+    check_strict = 1'b1;
+    clear_counts();
+    for (int i = 0; i < 4000; i++) begin
+      if (i % 500 == 0) begin
+        queue_enable = NUM_PRIOS'($urandom) | 8'h81;
+        port_enable  = (i % 1500 != 1000);
+      end
+      step();
+    end
+    $display("strict phase: %0d selections in %0d cycles", selections, cycles);
+    check_strict = 1'b0;
+    queue_enable = '1;
+    port_enable  = 1'b1;
+
+    // deficit round robin shares against the quanta
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_cfg[q].strict  = 1'b0;
+      queue_cfg[q].quantum = QUANTUM_W'(quanta[q]);
+    end
+    set_traffic(64, 2000, 85, 90, 0, 0);
+    repeat (200) step();
+    clear_counts();
+    repeat (25000) step();
+    total = 0;
+    quantum_sum = 0;
+    foreach (quanta[q]) begin
+      total += served_bytes[q];
+      quantum_sum += quanta[q];
+    end
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      check_share("byte share", q, real'(served_bytes[q]) / real'(total),
+                  real'(quanta[q]) / real'(quantum_sum));
+    end
+
+    // paused priorities under deficit round robin
+    set_traffic(64, 1518, 80, 80, 60, 10);
+    clear_counts();
+    repeat (3000) step();
+    $display("pause phase: %0d selections in %0d cycles", selections, cycles);
+
+    if (SHAPER_EN) begin
+      // queue shapers, one of them on a strict queue
+      queue_cfg[2].shaper_rate = RATE_W'(2 * ONE + ONE / 4);
+      queue_cfg[5].shaper_rate = RATE_W'(ONE + ONE / 3);
+      queue_cfg[5].strict = 1'b1;
+      queue_cfg[2].shaper_burst = BURST_W'(1200);
+      queue_cfg[5].shaper_burst = BURST_W'(1200);
+      set_traffic(64, 256, 90, 90, 0, 0);
+      repeat (300) step();
+      clear_counts();
+      repeat (40000) step();
+      check_share("queue shaper rate", 2, real'(wire_bytes[2]) / real'(cycles), 2.25);
+      check_share("queue shaper rate", 5, real'(wire_bytes[5]) / real'(cycles),
+                  real'(ONE + ONE / 3) / real'(ONE));
+
+      // port shaper over all queues, with one queue shaper below it
+      queue_cfg[5].shaper_rate = '0;
+      queue_cfg[5].strict = 1'b0;
+      port_cfg.shaper_rate = RATE_W'(7 * ONE + ONE / 2);
+      port_cfg.wire_overhead = 8'd24;
+      set_traffic(64, 512, 90, 90, 0, 0);
+      repeat (300) step();
+      clear_counts();
+      repeat (20000) step();
+      total = 0;
+      foreach (wire_bytes[q]) total += wire_bytes[q];
+      check_share("port shaper rate", 0, real'(total) / real'(cycles), 7.5);
+
+      // buckets filled to their bursts while idle, then emptied by a backlog
+      queue_cfg[2].shaper_burst = BURST_W'(900);
+      port_cfg.shaper_burst = BURST_W'(1500);
+      set_traffic(64, 300, 90, 90, 0, 0);
+      for (int i = 0; i < 3000; i++) begin
+        if (i % 1000 == 0) backlog = '{default: 0};
+        if (i % 1000 == 600) backlog = '{default: -1};
+        step();
+      end
+
+      // shapers switched off and on again, with pause and a small burst
+      port_cfg.shaper_burst = BURST_W'(600);
+      set_traffic(64, 1518, 70, 70, 30, 20);
+      for (int i = 0; i < 3000; i++) begin
+        if (i % 700 == 0) begin
+          port_cfg.shaper_rate = (i % 1400 == 0) ? '0 : RATE_W'(3 * ONE);
+        end
+        step();
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,11 @@
++incdir+../../../rtl
+../../../rtl/lub_pkg.sv
+../../../rtl/common/lub_fifo.sv
+../../../rtl/common/lub_rr_arb.sv
+../../../rtl/common/lub_ram_1r1w.sv
+../../../rtl/lub_tx_selq.sv
+../../../rtl/lub_tx_egress.sv
+../../../rtl/lub_tx_port.sv
+../../../rtl/lub_tx_engine.sv
+../../../rtl/lub_tx.sv
+tb_tx.sv

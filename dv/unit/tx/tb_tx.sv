@@ -1,0 +1,785 @@
+module tb_tx
+  import lub_pkg::*;
+#(
+    parameter int unsigned NUM_OUT = NUM_DU,
+    parameter int unsigned DATA_W = DU_DATA_W,
+    parameter int unsigned QUEUE_BASE = NUM_DL_QUEUES,
+    parameter int unsigned FIFO_CELLS = 8
+);
+
+  localparam int unsigned NQ = NUM_OUT * NUM_PRIOS;
+  localparam int unsigned LQ_W = $clog2(NQ);
+  localparam int unsigned KEEP_W = DATA_W / 8;
+  localparam int unsigned PORT_BASE = QUEUE_BASE / NUM_PRIOS;
+  localparam int unsigned RUN_CYCLES = 8000;
+  localparam int unsigned LINE_RATE_CYCLES = 6000;
+  localparam int unsigned MAX_CYCLES = 60000;
+  // selection to first beat on an idle port, plus one grant lost to each other port, plus the
+  // second cell that a wide port waits for
+  localparam int unsigned IDLE_LATENCY_LIMIT = 8 + NUM_OUT - 1 + ((DATA_W == DU_DATA_W) ? 2 : 0);
+  // bits a port's link takes per core cycle, 25 or 100 Gb/s at 400 MHz
+  // look-ahead threshold, the select-to-first-beat latency in beats
+  localparam int LOOKAHEAD_BEATS = 8;
+  localparam int LINE_BITS = (DATA_W == RU_DATA_W) ? 63 : 250;
+
+  class frame_c;
+    int id;
+    int queue;
+    int port;
+    int prio;
+    int len;
+    lub_frame_t head;
+    lub_ptr_t ptrs[$];
+    lub_budget_e budgets[$];
+    int pop_cycle;
+    bit popped;
+    bit started;
+    bit returned;
+    bit done;
+    bit must_return;
+    bit disabled_since_pop;
+    bit idle_at_pop;
+    int first_beat_cycle;
+
+    function byte data_byte(int i);
+      return byte'(id * 37 + i * 11 + (i >> 8));
+    endfunction
+  endclass
+
+  // a cell read accepted by the buffer model
+  class read_c;
+    lub_ptr_t ptr;
+    int port;
+    int due;
+    logic [CELL_W-1:0] data;
+  endclass
+
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        init_done;
+  logic         [   TS_W-1:0]                  now;
+  logic         [NUM_OUT-1:0]                  sel_valid;
+  logic         [NUM_OUT-1:0][     PRIO_W-1:0] sel_prio;
+  logic         [NUM_OUT-1:0]                  sel_strict;
+  logic         [NUM_OUT-1:0]                  sel_ready;
+  logic         [NUM_OUT-1:0]                  lookahead_ok;
+  lub_frame_t   [     NQ-1:0]                  head;
+  logic                                        pop_valid;
+  logic         [   LQ_W-1:0]                  pop_queue;
+  logic                                        chain_rd_valid;
+  lub_ptr_t                                    chain_rd_ptr;
+  lub_chain_t                                  chain_rd_data;
+  logic                                        rel_valid;
+  lub_release_t                                rel;
+  logic         [ NUM_RU-1:0]                  rel_members;
+  logic                                        ret_valid;
+  lub_frame_t                                  ret_frame;
+  logic                                        rd_valid;
+  lub_ptr_t                                    rd_ptr;
+  logic                                        rd_lossless;
+  lub_port_t                                   rd_tag;
+  logic                                        rd_ready;
+  logic                                        rdata_valid;
+  lub_port_t                                   rdata_tag;
+  logic         [ CELL_W-1:0]                  rdata;
+  logic         [NUM_OUT-1:0][  NUM_PRIOS-1:0] pause;
+  logic         [NUM_OUT-1:0]                  port_enable;
+  logic                                        flush_valid;
+  logic         [   LQ_W-1:0]                  flush_queue;
+  logic         [NUM_OUT-1:0][     DATA_W-1:0] m_tdata;
+  logic         [NUM_OUT-1:0][     KEEP_W-1:0] m_tkeep;
+  logic         [NUM_OUT-1:0]                  m_tlast;
+  logic         [NUM_OUT-1:0][ RES_TIME_W-1:0] m_tuser;
+  logic         [NUM_OUT-1:0]                  m_tvalid;
+  logic         [NUM_OUT-1:0]                  m_tready;
+  logic         [NUM_OUT-1:0]                  boundary;
+  logic         [NUM_OUT-1:0]                  txf_valid;
+  logic         [NUM_OUT-1:0][FRAME_LEN_W-1:0] txf_len;
+  logic         [NUM_OUT-1:0][     PRIO_W-1:0] txf_prio;
+  logic         [NUM_OUT-1:0][     PRIO_W-1:0] txf_cls;
+  logic         [NUM_OUT-1:0][ RES_TIME_W-1:0] txf_res_time;
+
+  lub_tx #(
+      .NUM_OUT   (NUM_OUT),
+      .DATA_W    (DATA_W),
+      .QUEUE_BASE(QUEUE_BASE),
+      .FIFO_CELLS(FIFO_CELLS)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .init_done_i     (init_done),
+      .now_i           (now),
+      .sel_valid_i     (sel_valid),
+      .sel_prio_i      (sel_prio),
+      .sel_strict_i    (sel_strict),
+      .sel_ready_o     (sel_ready),
+      .lookahead_ok_o  (lookahead_ok),
+      .head_i          (head),
+      .pop_valid_o     (pop_valid),
+      .pop_queue_o     (pop_queue),
+      .chain_rd_valid_o(chain_rd_valid),
+      .chain_rd_ptr_o  (chain_rd_ptr),
+      .chain_rd_data_i (chain_rd_data),
+      .rel_valid_o     (rel_valid),
+      .rel_o           (rel),
+      .rel_members_o   (rel_members),
+      .ret_valid_o     (ret_valid),
+      .ret_frame_o     (ret_frame),
+      .rd_valid_o      (rd_valid),
+      .rd_ptr_o        (rd_ptr),
+      .rd_lossless_o   (rd_lossless),
+      .rd_tag_o        (rd_tag),
+      .rd_ready_i      (rd_ready),
+      .rdata_valid_i   (rdata_valid),
+      .rdata_tag_i     (rdata_tag),
+      .rdata_i         (rdata),
+      .pause_i         (pause),
+      .port_enable_i   (port_enable),
+      .flush_valid_i   (flush_valid),
+      .flush_queue_i   (flush_queue),
+      .m_tdata_o       (m_tdata),
+      .m_tkeep_o       (m_tkeep),
+      .m_tlast_o       (m_tlast),
+      .m_tuser_o       (m_tuser),
+      .m_tvalid_o      (m_tvalid),
+      .m_tready_i      (m_tready),
+      .boundary_o      (boundary),
+      .txf_valid_o     (txf_valid),
+      .txf_len_o       (txf_len),
+      .txf_prio_o      (txf_prio),
+      .txf_cls_o       (txf_cls),
+      .txf_res_time_o  (txf_res_time)
+  );
+
+  // queue manager and buffer models
+  frame_c queues[NQ][$];
+  frame_c by_first[int];
+  frame_c cell_frame[int];
+  int cell_index[int];
+  logic [CELL_W-1:0] cells[int];
+  lub_ptr_t free_ptrs[$];
+  read_c reads[$];
+  read_c released[$];
+  frame_c on_wire[NUM_OUT][$];
+  frame_c txf_expect[NUM_OUT][$];
+  int unsent[NUM_OUT];
+  int beat_index[NUM_OUT];
+  bit mid_frame[NUM_OUT];
+  logic [NUM_OUT-1:0] enable_before;
+  logic [NUM_OUT-1:0][NUM_PRIOS-1:0] pause_before;
+  bit strict_queue[NUM_PRIOS];
+  bit held_read;
+  int last_due;
+  int chain_pending;
+  lub_ptr_t chain_ptr;
+  int flushed_queue;
+  int flushed_cycle;
+  bit flush_wanted;
+  int enable_at[NUM_OUT];
+  int pending_beats[NUM_OUT];
+  int start_now;
+
+  // run state and results
+  int cycle;
+  int errors;
+  int next_id;
+  int enqueue_percent;
+  bit generate_traffic;
+  bit disturb;
+  bit line_rate;
+  int sink_credit[NUM_OUT];
+  int gaps;
+  int frames_sent;
+  int frames_returned;
+  int frames_flushed;
+  int cells_released;
+  int idle_lossless_max;
+  int idle_lossy_max;
+  int idle_count;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    #(MAX_CYCLES * 10);
+    $error("watchdog: the test did not finish in %0d cycles", MAX_CYCLES);
+    $finish;
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic int draw_len();
+    int pick = $urandom_range(99);
+    if (pick < 65) return $urandom_range(256, 64);
+    if (pick < 95) return $urandom_range(1600, 257);
+    return $urandom_range(MAX_FRAME_BYTES, 1601);
+  endfunction
+
+  // a new frame, stored in cells and linked at the tail of a queue
+  function automatic void enqueue(int queue);
+    frame_c frame = new();
+    int ncells;
+    frame.id = next_id++;
+    frame.first_beat_cycle = -1;
+    frame.queue = queue;
+    frame.port = queue / NUM_PRIOS;
+    frame.prio = queue % NUM_PRIOS;
+    frame.len = draw_len();
+    ncells = (frame.len + CELL_BYTES - 1) / CELL_BYTES;
+    if (free_ptrs.size() < ncells) return;
+    for (int c = 0; c < ncells; c++) begin
+      lub_ptr_t ptr = free_ptrs.pop_front();
+      logic [CELL_W-1:0] data;
+      for (int b = 0; b < CELL_BYTES; b++) begin
+        data[8*b+:8] = frame.data_byte(c * CELL_BYTES + b);
+      end
+      cells[int'(ptr)] = data;
+      cell_frame[int'(ptr)] = frame;
+      cell_index[int'(ptr)] = c;
+      frame.ptrs.push_back(ptr);
+      frame.budgets.push_back(lub_budget_e'($urandom_range(4, 1)));
+    end
+    frame.head = '0;
+    frame.head.first = frame.ptrs[0];
+    frame.head.desc.len = FRAME_LEN_W'(frame.len);
+    frame.head.desc.cells = FRAME_CELLS_W'(ncells);
+    frame.head.desc.acct.queue = lub_queue_t'(QUEUE_BASE + queue);
+    frame.head.desc.acct.in_port = lub_port_t'($urandom_range(9));
+    frame.head.desc.acct.cls = PRIO_W'($urandom_range(7));
+    frame.head.desc.acct.lossless = strict_queue[frame.prio];
+    frame.head.desc.acct.pool = POOL_W'($urandom_range(3));
+    frame.head.desc.last_budget = frame.budgets[ncells-1];
+    frame.head.desc.mcast = ($urandom_range(9) == 0);
+    frame.head.desc.members = NUM_RU'($urandom);
+    frame.head.desc.ts = ($urandom_range(49) == 0) ? now - 70000 : now - $urandom_range(40);
+    by_first[int'(frame.ptrs[0])] = frame;
+    queues[queue].push_back(frame);
+  endfunction
+
+  function automatic int beats(int len);
+    return (len + KEEP_W - 1) / KEEP_W;
+  endfunction
+
+  function automatic void free_frame(frame_c frame);
+    foreach (frame.ptrs[c]) begin
+      cell_frame.delete(int'(frame.ptrs[c]));
+      free_ptrs.push_back(frame.ptrs[c]);
+    end
+  endfunction
+
+  // what a scheduler would offer: strict first, others only with look-ahead
+  function automatic void select();
+    for (int p = 0; p < NUM_OUT; p++) begin
+      int strict_pick = -1;
+      int others[$];
+      sel_valid[p]  = 1'b0;
+      sel_prio[p]   = '0;
+      sel_strict[p] = 1'b0;
+      if (!port_enable[p]) continue;
+      for (int prio = 0; prio < NUM_PRIOS; prio++) begin
+        int queue = p * NUM_PRIOS + prio;
+        if (queues[queue].size() == 0 || pause[p][prio]) continue;
+        if (strict_queue[prio]) strict_pick = prio;
+        else others.push_back(prio);
+      end
+      if (strict_pick >= 0) begin
+        sel_valid[p]  = 1'b1;
+        sel_prio[p]   = PRIO_W'(strict_pick);
+        sel_strict[p] = 1'b1;
+      end else if (others.size() != 0 && lookahead_ok[p]) begin
+        sel_valid[p] = 1'b1;
+        sel_prio[p]  = PRIO_W'(others[$urandom_range(others.size()-1)]);
+      end
+    end
+  endfunction
+
+  // reads presented, cells released and frames returned
+  function automatic void check_engine();
+    if (rd_valid && !held_read) begin
+      frame_c frame;
+      if (!cell_frame.exists(int'(rd_ptr))) begin
+        fail($sformatf("read of cell %0d that holds no frame", rd_ptr));
+      end else begin
+        frame = cell_frame[int'(rd_ptr)];
+        if (32'(rd_tag) != PORT_BASE + frame.port) fail("read tag is not the frame's port");
+        if (rd_lossless !== frame.head.desc.acct.lossless) fail("read lossless flag differs");
+        if (cell_index[int'(rd_ptr)] == 0 && !frame.started) begin
+          if (!frame.popped || frame.returned)
+            fail($sformatf("frame %0d started unselected", frame.id));
+          if (frame.must_return) fail($sformatf("frame %0d of a flushed queue started", frame.id));
+          if (frame.disabled_since_pop)
+            fail($sformatf("frame %0d started after its port was disabled", frame.id));
+          if (!enable_before[frame.port])
+            fail($sformatf("frame %0d started on a disabled port", frame.id));
+          if (pause_before[frame.port][frame.prio])
+            fail($sformatf("frame %0d started while paused", frame.id));
+          frame.started = 1'b1;
+          on_wire[frame.port].push_back(frame);
+        end
+      end
+    end
+    held_read = rd_valid && !rd_ready;
+
+    if (rel_valid) begin
+      read_c read;
+      if (released.size() == 0) begin
+        fail("release without an accepted read");
+      end else begin
+        read = released.pop_front();
+        if (rel.ptr != read.ptr)
+          fail($sformatf("release of cell %0d, expected %0d", rel.ptr, read.ptr));
+        if (cell_frame.exists(int'(read.ptr))) begin
+          frame_c frame = cell_frame[int'(read.ptr)];
+          int index = cell_index[int'(read.ptr)];
+          if (rel.budget != frame.budgets[index]) fail("release budget differs");
+          if (rel.acct != frame.head.desc.acct) fail("release accounting differs");
+          if (rel.mcast != frame.head.desc.mcast) fail("release multicast flag differs");
+          if (rel_members != frame.head.desc.members) fail("release members differ");
+          if (rel.last != (index == frame.ptrs.size() - 1)) fail("release last flag differs");
+          cell_frame.delete(int'(read.ptr));
+          free_ptrs.push_back(read.ptr);
+        end else begin
+          fail($sformatf("release of cell %0d that holds no frame", read.ptr));
+        end
+        cells_released++;
+      end
+    end
+
+    if (ret_valid) begin
+      frame_c frame;
+      if (!by_first.exists(int'(ret_frame.first))) begin
+        fail("return of an unknown frame");
+      end else begin
+        frame = by_first[int'(ret_frame.first)];
+        if (ret_frame != frame.head) fail("returned frame differs from the selected one");
+        if (!frame.popped || frame.started || frame.returned)
+          fail($sformatf("frame %0d returned wrongly", frame.id));
+        if (!frame.must_return && !frame.disabled_since_pop)
+          fail($sformatf("frame %0d returned without cause", frame.id));
+        frame.returned = 1'b1;
+        unsent[frame.port]--;
+        pending_beats[frame.port] -= beats(frame.len);
+        frames_returned++;
+        by_first.delete(int'(ret_frame.first));
+        free_frame(frame);
+      end
+    end
+  endfunction
+
+  // egress streams against the frames in start order
+  function automatic void check_streams();
+    for (int p = 0; p < NUM_OUT; p++) begin
+      frame_c frame;
+      if (boundary[p] !== !mid_frame[p]) fail($sformatf("port %0d boundary flag wrong", p));
+      if (txf_valid[p]) begin
+        if (txf_expect[p].size() == 0) begin
+          fail($sformatf("port %0d frame event without a frame", p));
+        end else begin
+          frame = txf_expect[p].pop_front();
+          if (txf_len[p] != FRAME_LEN_W'(frame.len) || txf_prio[p] != PRIO_W'(frame.prio)
+              || txf_cls[p] != frame.head.desc.acct.cls) begin
+            fail($sformatf("port %0d frame event fields differ", p));
+          end
+          if (txf_res_time[p] != residence(frame))
+            fail($sformatf("port %0d event residence differs", p));
+        end
+      end
+      if (!m_tvalid[p]) continue;
+      if (!init_done) fail("egress valid before the initialization");
+      if (on_wire[p].size() == 0) begin
+        fail($sformatf("port %0d sends a beat of no started frame", p));
+        continue;
+      end
+      frame = on_wire[p][0];
+      if (beat_index[p] == 0) begin
+        if (frame.first_beat_cycle < 0) frame.first_beat_cycle = cycle;
+        if (m_tuser[p] != residence(frame)) begin
+          fail($sformatf(
+               "port %0d frame %0d tuser %0d, expected %0d",
+               p,
+               frame.id,
+               m_tuser[p],
+               residence(
+                   frame
+               )
+               ));
+        end
+      end else if (m_tuser[p] != '0) begin
+        fail($sformatf("port %0d tuser set after the first beat", p));
+      end
+      if (m_tready[p]) check_beat(p, frame);
+    end
+  endfunction
+
+  function automatic logic [RES_TIME_W-1:0] residence(frame_c frame);
+    logic [TS_W-1:0] elapsed = TS_W'(start_now + frame.first_beat_cycle) - frame.head.desc.ts;
+    return (elapsed > TS_W'(65535)) ? '1 : RES_TIME_W'(elapsed);
+  endfunction
+
+  function automatic void check_beat(int p, frame_c frame);
+    int base = beat_index[p] * KEEP_W;
+    int bytes = frame.len - base;
+    bit last = (bytes <= KEEP_W);
+    for (int b = 0; b < KEEP_W; b++) begin
+      bit expect_keep = (b < bytes);
+      if (m_tkeep[p][b] !== expect_keep) begin
+        fail($sformatf("port %0d frame %0d beat %0d keep wrong", p, frame.id, beat_index[p]));
+        break;
+      end
+      if (expect_keep && m_tdata[p][8*b+:8] !== frame.data_byte(base + b)) begin
+        fail($sformatf("port %0d frame %0d byte %0d wrong", p, frame.id, base + b));
+        break;
+      end
+    end
+    if (m_tlast[p] !== last) fail($sformatf("port %0d frame %0d tlast wrong", p, frame.id));
+    if (beat_index[p] == 0) txf_expect[p].push_back(frame);
+    pending_beats[p]--;
+    mid_frame[p] = !last;
+    if (last) begin
+      void'(on_wire[p].pop_front());
+      beat_index[p] = 0;
+      frame.done = 1'b1;
+      unsent[p]--;
+      frames_sent++;
+      by_first.delete(int'(frame.ptrs[0]));
+      if (frame.idle_at_pop) begin
+        int latency = frame.first_beat_cycle - frame.pop_cycle;
+        idle_count++;
+        if (frame.head.desc.acct.lossless && latency > idle_lossless_max)
+          idle_lossless_max = latency;
+        if (!frame.head.desc.acct.lossless && latency > idle_lossy_max) idle_lossy_max = latency;
+        if (frame.head.desc.acct.lossless && latency > int'(IDLE_LATENCY_LIMIT)) begin
+          fail($sformatf(
+               "lossless frame %0d took %0d cycles from selection to first beat on an idle port",
+               frame.id,
+               latency
+               ));
+        end
+      end
+    end else begin
+      beat_index[p]++;
+    end
+  endfunction
+
+  // one clock cycle
+  task automatic step();
+    read_c due_read;
+    bit pop_seen;
+    int pop_seen_queue;
+    bit chain_seen;
+    lub_ptr_t chain_seen_ptr;
+    bit read_taken;
+    lub_ptr_t read_ptr;
+    int read_port;
+    logic [NUM_OUT-1:0] sel_seen_valid;
+    logic [NUM_OUT-1:0][PRIO_W-1:0] sel_seen_prio;
+
+    #1;
+    now = TS_W'(start_now + cycle);
+    rdata_valid = 1'b0;
+    if (reads.size() != 0 && reads[0].due == cycle) begin
+      due_read = reads.pop_front();
+      rdata_valid = 1'b1;
+      rdata_tag = lub_port_t'(PORT_BASE + due_read.port);
+      rdata = due_read.data;
+    end
+    chain_rd_data = '0;
+    if (chain_pending >= 0) begin
+      if (cell_frame.exists(int'(chain_ptr))) begin
+        frame_c frame = cell_frame[int'(chain_ptr)];
+        int index = cell_index[int'(chain_ptr)];
+        chain_rd_data.budget = frame.budgets[index];
+        if (index + 1 < frame.ptrs.size()) chain_rd_data.next = frame.ptrs[index+1];
+      end else begin
+        fail("chain read of a free cell");
+      end
+    end
+    for (int q = 0; q < int'(NQ); q++) begin
+      head[q] = (queues[q].size() != 0) ? queues[q][0].head : '0;
+    end
+    rd_ready = held_read || ($urandom_range(99) < 85);
+    for (int p = 0; p < NUM_OUT; p++) begin
+      if (line_rate) begin
+        sink_credit[p] += LINE_BITS;
+        m_tready[p] = (sink_credit[p] >= int'(DATA_W));
+        if (m_tvalid[p] && m_tready[p]) sink_credit[p] -= DATA_W;
+        if (!m_tvalid[p] && sink_credit[p] > int'(DATA_W)) sink_credit[p] = DATA_W;
+      end else begin
+        m_tready[p] = ($urandom_range(99) < 80);
+      end
+      if (line_rate && mid_frame[p] && !m_tvalid[p]) gaps++;
+    end
+
+    #1;
+    select();
+
+    // a flush often hits the queue being selected in the same cycle
+    if (flush_wanted) begin
+      int p = $urandom_range(NUM_OUT - 1);
+      flush_wanted = 1'b0;
+      flush_valid  = 1'b1;
+      flush_queue  = LQ_W'($urandom_range(NQ - 1));
+      if (sel_valid[p] && $urandom_range(1) == 0)
+        flush_queue = LQ_W'(p * NUM_PRIOS + int'(sel_prio[p]));
+    end
+
+    #1;
+    // a frame on the return output left the port's count in the cycle before
+    for (int p = 0; p < NUM_OUT; p++) begin
+      int pending = pending_beats[p];
+      if (ret_valid && by_first.exists(
+              int'(ret_frame.first)
+          ) && by_first[int'(ret_frame.first)].port == p) begin
+        pending -= beats(int'(ret_frame.desc.len));
+      end
+      if (lookahead_ok[p] !== (pending < LOOKAHEAD_BEATS)) begin
+        fail($sformatf("port %0d look-ahead %b with %0d beats to send", p, lookahead_ok[p], pending
+             ));
+      end
+    end
+    check_engine();
+    check_streams();
+    pop_seen = pop_valid;
+    pop_seen_queue = int'(pop_queue);
+    chain_seen = chain_rd_valid;
+    chain_seen_ptr = chain_rd_ptr;
+    read_taken = rd_valid && rd_ready;
+    read_ptr = rd_ptr;
+    read_port = int'(rd_tag) - int'(PORT_BASE);
+    sel_seen_valid = sel_valid;
+    sel_seen_prio = sel_prio;
+
+    @(posedge clk);
+    cycle++;
+
+    // queue manager: pop, then flush, then new frames
+    if (pop_seen) begin
+      int queue = pop_seen_queue;
+      if (!sel_seen_valid[queue/NUM_PRIOS] || sel_seen_prio[queue/NUM_PRIOS] != PRIO_W'(queue % NUM_PRIOS)) begin
+        fail("pop of a queue that was not selected");
+      end
+      if (queues[queue].size() == 0) begin
+        fail("pop of an empty queue");
+      end else begin
+        frame_c frame = queues[queue].pop_front();
+        frame.popped = 1'b1;
+        frame.pop_cycle = cycle - 1;
+        frame.idle_at_pop = (unsent[frame.port] == 0);
+        unsent[frame.port]++;
+        pending_beats[frame.port] += beats(frame.len);
+      end
+    end
+    if (flush_valid) begin
+      int queue = int'(flush_queue);
+      while (queues[queue].size() != 0) begin
+        frame_c frame = queues[queue].pop_front();
+        by_first.delete(int'(frame.ptrs[0]));
+        free_frame(frame);
+        frames_flushed++;
+      end
+      flushed_queue = queue;
+      flushed_cycle = cycle - 1;
+    end
+    if (generate_traffic && $urandom_range(999) < enqueue_percent) begin
+      enqueue($urandom_range(NQ - 1));
+    end
+
+    // buffer: accepted reads return in order two or three cycles later
+    chain_pending = chain_seen ? 1 : -1;
+    chain_ptr = chain_seen_ptr;
+    if (read_taken) begin
+      read_c read = new();
+      read_c report = new();
+      read.ptr  = read_ptr;
+      read.port = read_port;
+      read.data = cells[int'(read_ptr)];
+      read.due  = cycle + 1 + $urandom_range(1);
+      if (read.due <= last_due) read.due = last_due + 1;
+      last_due = read.due;
+      reads.push_back(read);
+      report.ptr = read_ptr;
+      released.push_back(report);
+    end
+    enable_before = port_enable;
+    pause_before  = pause;
+    note_disabled();
+    #1;
+  endtask
+
+  // flush marks every selected frame of the queue that has not started by the next cycle
+  task automatic mark_flushed();
+    if (flushed_queue < 0) return;
+    foreach (by_first[key]) begin
+      frame_c frame = by_first[key];
+      if (frame.queue == flushed_queue && frame.popped && frame.pop_cycle <= flushed_cycle
+          && !frame.started && !frame.returned) begin
+        frame.must_return = 1'b1;
+      end
+    end
+    flushed_queue = -1;
+  endtask
+
+  task automatic note_disabled();
+    for (int p = 0; p < NUM_OUT; p++) begin
+      if (port_enable[p]) continue;
+      foreach (by_first[key]) begin
+        frame_c frame = by_first[key];
+        if (frame.port == p && frame.popped && !frame.started) frame.disabled_since_pop = 1'b1;
+      end
+    end
+  endtask
+
+  // disables a port that holds a selected lower-class frame not yet started
+  function automatic void disable_waiting();
+    foreach (by_first[key]) begin
+      frame_c frame = by_first[key];
+      if (frame.popped && !frame.started && !frame.returned && !strict_queue[frame.prio]) begin
+        port_enable[frame.port] = 1'b0;
+        enable_at[frame.port]   = cycle + 40;
+        return;
+      end
+    end
+  endfunction
+
+  task automatic run(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      flush_valid  = 1'b0;
+      flush_wanted = disturb && ($urandom_range(149) == 0);
+      if ($urandom_range(99) < 2) begin
+        int p = $urandom_range(NUM_OUT - 1);
+        int prio = $urandom_range(NUM_PRIOS - 1);
+        pause[p][prio] = disturb ? !pause[p][prio] : 1'b0;
+      end
+      if (disturb && $urandom_range(299) == 0) disable_waiting();
+      for (int p = 0; p < NUM_OUT; p++) begin
+        if (disturb && port_enable[p] && $urandom_range(999) == 0) begin
+          port_enable[p] = 1'b0;
+          enable_at[p]   = cycle + 40;
+        end else if (!disturb || (cycle >= enable_at[p] && $urandom_range(99) == 0)) begin
+          port_enable[p] = 1'b1;
+        end
+      end
+      step();
+      if (flush_valid) begin
+        step_mark();
+      end
+    end
+  endtask
+
+  // the frames left unstarted one cycle after the flush must come back
+  task automatic step_mark();
+    flush_valid = 1'b0;
+    step();
+    mark_flushed();
+  endtask
+
+  task automatic drain();
+    generate_traffic = 1'b0;
+    disturb = 1'b0;
+    pause = '0;
+    while (outstanding() != 0 && cycle < int'(MAX_CYCLES) - 100) run(1);
+    run(20);
+  endtask
+
+  function automatic int outstanding();
+    int count = 0;
+    for (int p = 0; p < NUM_OUT; p++) count += unsent[p];
+    for (int q = 0; q < int'(NQ); q++) count += queues[q].size();
+    return count;
+  endfunction
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    next_id = 0;
+    start_now = int'($urandom);
+    last_due = 0;
+    chain_pending = -1;
+    held_read = 1'b0;
+    flushed_queue = -1;
+    idle_lossless_max = 0;
+    idle_lossy_max = 0;
+    idle_count = 0;
+    gaps = 0;
+    disturb = 1'b0;
+    line_rate = 1'b0;
+    for (int c = 0; c < int'(NUM_CELLS); c++) free_ptrs.push_back(lub_ptr_t'(c));
+    free_ptrs.shuffle();
+    for (int p = 0; p < NUM_OUT; p++) begin
+      unsent[p] = 0;
+      beat_index[p] = 0;
+      mid_frame[p] = 1'b0;
+      sink_credit[p] = 0;
+      enable_at[p] = 0;
+      pending_beats[p] = 0;
+    end
+    flush_wanted = 1'b0;
+    foreach (strict_queue[prio]) strict_queue[prio] = (prio >= 6);
+    enqueue_percent = (NUM_OUT * KEEP_W * 1000 * 12) / (700 * 10);
+
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    now = '0;
+    sel_valid = '0;
+    sel_prio = '0;
+    sel_strict = '0;
+    head = '0;
+    chain_rd_data = '0;
+    rd_ready = 1'b0;
+    rdata_valid = 1'b0;
+    rdata_tag = '0;
+    rdata = '0;
+    pause = '0;
+    port_enable = '1;
+    enable_before = '1;
+    pause_before = '0;
+    flush_valid = 1'b0;
+    flush_queue = '0;
+    m_tready = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    generate_traffic = 1'b0;
+    run(20);
+    init_done = 1'b1;
+
+    // random sinks, pause, flushes and disabled ports
+    generate_traffic = 1'b1;
+    disturb = 1'b1;
+    run(RUN_CYCLES);
+    drain();
+
+    // sinks at line rate and offered load just below it: no gap inside a frame
+    enqueue_percent = (NUM_OUT * LINE_BITS * 1000 * 9) / (8 * 652 * 10);
+    disturb = 1'b0;
+    line_rate = 1'b1;
+    generate_traffic = 1'b1;
+    run(LINE_RATE_CYCLES);
+    drain();
+    line_rate = 1'b0;
+    $display("cycles with a gap inside a frame at line rate: %0d", gaps);
+    if (gaps != 0) fail("egress stalled inside a frame at line rate");
+
+    if (outstanding() != 0) fail($sformatf("%0d frames never left", outstanding()));
+    if (reads.size() != 0 || released.size() != 0) fail("reads left over");
+    if (free_ptrs.size() != int'(NUM_CELLS))
+      fail($sformatf("%0d cells not released", int'(NUM_CELLS) - free_ptrs.size()));
+    $display("frames sent %0d, returned %0d, flushed in queue %0d, cells released %0d",
+             frames_sent, frames_returned, frames_flushed, cells_released);
+    $display(
+        "selection to first beat on an idle port: lossless at most %0d, lossy at most %0d cycles (%0d frames)",
+        idle_lossless_max, idle_lossy_max, idle_count);
+    if (frames_returned == 0) fail("no frame was returned");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

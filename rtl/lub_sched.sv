@@ -1,0 +1,201 @@
+`include "lub_assert.svh"
+
+module lub_sched
+  import lub_pkg::*;
+#(
+    parameter bit SHAPER_EN = 1'b1
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    // queue heads of this port
+    input  logic           [NUM_PRIOS-1:0]                  head_valid_i,
+    input  logic           [NUM_PRIOS-1:0][FRAME_LEN_W-1:0] head_len_i,
+    // eligibility
+    input  logic           [NUM_PRIOS-1:0]                  pause_i,
+    input  logic           [NUM_PRIOS-1:0]                  queue_enable_i,
+    input  logic                                            port_enable_i,
+    // the ingress fields, and the shaper fields in a build without shapers, are not read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lub_queue_cfg_t [NUM_PRIOS-1:0]                  queue_cfg_i,
+    input  lub_port_cfg_t                                   port_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // selection to the read engine
+    output logic                                            sel_valid_o,
+    output logic           [   PRIO_W-1:0]                  sel_prio_o,
+    output logic                                            sel_strict_o,
+    input  logic                                            sel_ready_i,
+    input  logic                                            lookahead_ok_i
+);
+
+  // the deficit stays above -2^FRAME_LEN_W and at most 2^QUANTUM_W - 1
+  localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
+  localparam int unsigned COST_W = FRAME_LEN_W + 1;
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  logic     [NUM_PRIOS-1:0] strict_cfg;
+  logic     [NUM_PRIOS-1:0] shaper_ok;
+  logic     [NUM_PRIOS-1:0] eligible;
+  logic     [NUM_PRIOS-1:0] strict_req;
+  logic     [NUM_PRIOS-1:0] drr_cand;
+  logic     [NUM_PRIOS-1:0] positive;
+  logic     [NUM_PRIOS-1:0] drr_req;
+  logic     [NUM_PRIOS-1:0] drr_upper;
+  logic     [NUM_PRIOS-1:0] drr_pick;
+  logic     [   PRIO_W-1:0] strict_idx;
+  logic     [   PRIO_W-1:0] drr_idx;
+  logic                     strict_any;
+  logic                     drr_any;
+  logic                     take;
+  logic                     take_drr;
+  logic                     refill;
+  deficit_t [NUM_PRIOS-1:0] deficit_q;
+  deficit_t [NUM_PRIOS-1:0] deficit_d;
+  logic     [   PRIO_W-1:0] rr_q;
+
+  function automatic logic [NUM_PRIOS-1:0] lowest(logic [NUM_PRIOS-1:0] vec);
+    return vec & (~vec + 1'b1);
+  endfunction
+
+  // eligibility
+  always_comb begin
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      strict_cfg[q] = queue_cfg_i[q].strict;
+      positive[q]   = !deficit_q[q][DEFICIT_W-1] && (deficit_q[q] != '0);
+    end
+  end
+
+  assign eligible = head_valid_i & ~pause_i & queue_enable_i & {NUM_PRIOS{port_enable_i}} & shaper_ok;
+  assign strict_req = eligible & strict_cfg;
+  assign drr_cand = eligible & ~strict_cfg;
+  assign drr_req = drr_cand & positive;
+
+  // strict priority, highest first
+  always_comb begin
+    strict_idx = '0;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (strict_req[q]) begin
+        strict_idx = PRIO_W'(q);
+      end
+    end
+  end
+
+  // deficit round robin, the last served queue first while its deficit lasts
+  assign drr_upper = drr_req & ~((NUM_PRIOS'(1) << rr_q) - 1'b1);
+  assign drr_pick  = (drr_upper != '0) ? lowest(drr_upper) : lowest(drr_req);
+
+  always_comb begin
+    drr_idx = '0;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (drr_pick[q]) begin
+        drr_idx = PRIO_W'(q);
+      end
+    end
+  end
+
+  // selection
+  assign strict_any = (strict_req != '0);
+  assign drr_any = (drr_req != '0);
+  assign sel_valid_o = strict_any || (drr_any && lookahead_ok_i);
+  assign sel_strict_o = strict_any;
+  assign sel_prio_o = strict_any ? strict_idx : drr_idx;
+
+  assign take = sel_valid_o && sel_ready_i;
+  assign take_drr = take && !strict_any;
+  assign refill = (drr_cand != '0) && !drr_any;
+
+  // deficits
+  always_comb begin
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      deficit_d[q] = deficit_q[q];
+      if (take_drr && (drr_idx == PRIO_W'(q))) begin
+        deficit_d[q] = deficit_q[q] - deficit_t'({1'b0, head_len_i[q]});
+      end else if (refill && !positive[q]) begin
+        deficit_d[q] = deficit_q[q] + deficit_t'({1'b0, queue_cfg_i[q].quantum});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+      rr_q      <= '0;
+    end else begin
+      deficit_q <= deficit_d;
+      if (take_drr) begin
+        rr_q <= drr_idx;
+      end
+    end
+  end
+
+  // shapers
+  if (SHAPER_EN) begin : g_shaper
+    logic [NUM_PRIOS-1:0] queue_negative;
+    logic                 port_negative;
+    logic                 port_charge_q;
+    logic [   COST_W-1:0] port_cost_q;
+
+    for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_queue
+      logic [COST_W-1:0] cost;
+
+      assign cost = COST_W'(head_len_i[q]) + COST_W'(port_cfg_i.wire_overhead);
+
+      lub_sched_shaper #(
+          .COST_W(COST_W)
+      ) u_bucket (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .rate_i    (queue_cfg_i[q].shaper_rate),
+          .burst_i   (queue_cfg_i[q].shaper_burst),
+          .charge_i  (take && (sel_prio_o == PRIO_W'(q))),
+          .cost_i    (cost),
+          .negative_o(queue_negative[q])
+      );
+    end
+
+    // the port bucket is charged one cycle late to keep the selection out of its adder
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_charge_q <= 1'b0;
+        port_cost_q   <= '0;
+      end else begin
+        port_charge_q <= take;
+        port_cost_q   <= COST_W'(head_len_i[sel_prio_o]) + COST_W'(port_cfg_i.wire_overhead);
+      end
+    end
+
+    lub_sched_shaper #(
+        .COST_W(COST_W)
+    ) u_port_bucket (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .rate_i    (port_cfg_i.shaper_rate),
+        .burst_i   (port_cfg_i.shaper_burst),
+        .charge_i  (port_charge_q),
+        .cost_i    (port_cost_q),
+        .negative_o(port_negative)
+    );
+
+    assign shaper_ok = ~queue_negative & {NUM_PRIOS{!port_negative}};
+  end else begin : g_no_shaper
+    assign shaper_ok = '1;
+  end
+
+  // selection checks
+  `LUB_ASSERT(ReadyOnlyWhenValid, sel_ready_i |-> sel_valid_o)
+  `LUB_ASSERT(SelectionHasHead, sel_valid_o |-> head_valid_i[sel_prio_o])
+  `LUB_ASSERT(SelectionEligible, sel_valid_o |-> eligible[sel_prio_o])
+  `LUB_ASSERT(SelectionNotPaused, sel_valid_o |-> !pause_i[sel_prio_o])
+  `LUB_ASSERT(StrictMatchesConfig, sel_valid_o |-> (sel_strict_o == strict_cfg[sel_prio_o]))
+  `LUB_ASSERT(StrictIsHighest, sel_valid_o && sel_strict_o |-> (strict_req >> sel_prio_o) == 1)
+  `LUB_ASSERT(LowerClassGated,
+              sel_valid_o && !sel_strict_o |-> lookahead_ok_i && positive[sel_prio_o])
+  `LUB_ASSERT_KNOWN(SelectionKnown, {sel_valid_o, sel_prio_o, sel_strict_o})
+
+  for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_bound
+    `LUB_ASSERT(DeficitBounded,
+                (deficit_q[q] <= deficit_t'(2 ** QUANTUM_W - 1))
+                                && (deficit_q[q] > -deficit_t'(2 ** FRAME_LEN_W)))
+  end
+
+endmodule

@@ -1,0 +1,256 @@
+`include "lub_assert.svh"
+
+module lub_tx
+  import lub_pkg::*;
+#(
+    parameter int unsigned NUM_OUT = NUM_DU,
+    parameter int unsigned DATA_W = DU_DATA_W,
+    parameter int unsigned QUEUE_BASE = NUM_DL_QUEUES,
+    parameter int unsigned FIFO_CELLS = 8,
+    localparam int unsigned NQ = NUM_OUT * NUM_PRIOS,
+    localparam int unsigned LQ_W = $clog2(NQ),
+    localparam int unsigned KEEP_W = DATA_W / 8
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        init_done_i,
+    input  logic         [   TS_W-1:0]                  now_i,
+    // selections from the schedulers
+    input  logic         [NUM_OUT-1:0]                  sel_valid_i,
+    input  logic         [NUM_OUT-1:0][     PRIO_W-1:0] sel_prio_i,
+    input  logic         [NUM_OUT-1:0]                  sel_strict_i,
+    output logic         [NUM_OUT-1:0]                  sel_ready_o,
+    output logic         [NUM_OUT-1:0]                  lookahead_ok_o,
+    // queue manager
+    input  lub_frame_t   [     NQ-1:0]                  head_i,
+    output logic                                        pop_valid_o,
+    output logic         [   LQ_W-1:0]                  pop_queue_o,
+    output logic                                        chain_rd_valid_o,
+    output lub_ptr_t                                    chain_rd_ptr_o,
+    input  lub_chain_t                                  chain_rd_data_i,
+    output logic                                        rel_valid_o,
+    output lub_release_t                                rel_o,
+    output logic         [ NUM_RU-1:0]                  rel_members_o,
+    output logic                                        ret_valid_o,
+    output lub_frame_t                                  ret_frame_o,
+    // buffer reads
+    output logic                                        rd_valid_o,
+    output lub_ptr_t                                    rd_ptr_o,
+    output logic                                        rd_lossless_o,
+    output lub_port_t                                   rd_tag_o,
+    input  logic                                        rd_ready_i,
+    input  logic                                        rdata_valid_i,
+    input  lub_port_t                                   rdata_tag_i,
+    input  logic         [ CELL_W-1:0]                  rdata_i,
+    // port controls
+    input  logic         [NUM_OUT-1:0][  NUM_PRIOS-1:0] pause_i,
+    input  logic         [NUM_OUT-1:0]                  port_enable_i,
+    input  logic                                        flush_valid_i,
+    input  logic         [   LQ_W-1:0]                  flush_queue_i,
+    // egress streams
+    output logic         [NUM_OUT-1:0][     DATA_W-1:0] m_tdata_o,
+    output logic         [NUM_OUT-1:0][     KEEP_W-1:0] m_tkeep_o,
+    output logic         [NUM_OUT-1:0]                  m_tlast_o,
+    output logic         [NUM_OUT-1:0][ RES_TIME_W-1:0] m_tuser_o,
+    output logic         [NUM_OUT-1:0]                  m_tvalid_o,
+    input  logic         [NUM_OUT-1:0]                  m_tready_i,
+    // events
+    output logic         [NUM_OUT-1:0]                  boundary_o,
+    output logic         [NUM_OUT-1:0]                  txf_valid_o,
+    output logic         [NUM_OUT-1:0][FRAME_LEN_W-1:0] txf_len_o,
+    output logic         [NUM_OUT-1:0][     PRIO_W-1:0] txf_prio_o,
+    output logic         [NUM_OUT-1:0][     PRIO_W-1:0] txf_cls_o,
+    output logic         [NUM_OUT-1:0][ RES_TIME_W-1:0] txf_res_time_o
+);
+
+  localparam int unsigned OUT_W = (NUM_OUT > 1) ? $clog2(NUM_OUT) : 1;
+  localparam int unsigned PORT_BASE = QUEUE_BASE / NUM_PRIOS;
+  // selection to first beat with a read retry and a three-cycle bank read, so that the lower-class
+  // beats queued ahead of a strict frame are sent within its own latency
+  localparam int unsigned LOOKAHEAD_BEATS = 8;
+
+  lub_frame_t  [NUM_OUT-1:0]             port_frame;
+  logic        [NUM_OUT-1:0]             room_strict;
+  logic        [NUM_OUT-1:0]             room_other;
+  logic        [NUM_OUT-1:0]             sel_req;
+  logic        [NUM_OUT-1:0]             sel_strict_req;
+  logic        [NUM_OUT-1:0]             sel_arb_req;
+  logic        [NUM_OUT-1:0]             sel_gnt;
+  logic        [  OUT_W-1:0]             sel_idx;
+  logic                                  sel_any;
+  logic        [NUM_OUT-1:0]             port_flush;
+  logic        [ PRIO_W-1:0]             flush_prio;
+  logic        [NUM_OUT-1:0]             ret_req;
+  lub_frame_t  [NUM_OUT-1:0]             ret_frame;
+  logic        [NUM_OUT-1:0]             ret_gnt;
+  logic        [  OUT_W-1:0]             ret_idx;
+  logic                                  ret_any;
+  logic        [NUM_OUT-1:0]             req_valid;
+  logic        [NUM_OUT-1:0]             req_lossless;
+  lub_ptr_t    [NUM_OUT-1:0]             req_ptr;
+  logic        [NUM_OUT-1:0]             req_last;
+  lub_acct_t   [NUM_OUT-1:0]             req_acct;
+  logic        [NUM_OUT-1:0]             req_mcast;
+  logic        [NUM_OUT-1:0][NUM_RU-1:0] req_members;
+  lub_budget_e [NUM_OUT-1:0]             req_last_budget;
+  logic        [NUM_OUT-1:0]             grant;
+  logic        [NUM_OUT-1:0]             chain_valid;
+  lub_ptr_t                              chain_next;
+  logic        [NUM_OUT-1:0]             cell_valid;
+
+  // selection, strict first and one port a cycle
+  always_comb begin
+    for (int p = 0; p < NUM_OUT; p++) begin
+      port_frame[p] = head_i[p*NUM_PRIOS+int'(sel_prio_i[p])];
+      sel_req[p] = sel_valid_i[p] && (sel_strict_i[p] ? room_strict[p] : room_other[p]);
+    end
+  end
+
+  assign sel_strict_req = sel_req & sel_strict_i;
+  assign sel_arb_req = (sel_strict_req != '0) ? sel_strict_req : sel_req;
+
+  lub_rr_arb #(
+      .N(NUM_OUT)
+  ) u_sel_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sel_arb_req),
+      .advance_i  (1'b1),
+      .gnt_o      (sel_gnt),
+      .gnt_idx_o  (sel_idx),
+      .gnt_valid_o(sel_any)
+  );
+
+  assign sel_ready_o = sel_gnt;
+  assign pop_valid_o = sel_any;
+  assign pop_queue_o = LQ_W'(32'(sel_idx) * NUM_PRIOS + 32'(sel_prio_i[sel_idx]));
+
+  // flush of one queue
+  assign flush_prio  = flush_queue_i[PRIO_W-1:0];
+
+  always_comb begin
+    for (int p = 0; p < NUM_OUT; p++) begin
+      port_flush[p] = flush_valid_i && (32'(flush_queue_i[LQ_W-1:PRIO_W]) == p);
+    end
+  end
+
+  // egress ports
+  for (genvar p = 0; p < NUM_OUT; p++) begin : g_port
+    lub_tx_port #(
+        .DATA_W         (DATA_W),
+        .FIFO_CELLS     (FIFO_CELLS),
+        .LOOKAHEAD_BEATS(LOOKAHEAD_BEATS)
+    ) u_port (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .init_done_i      (init_done_i),
+        .now_i            (now_i),
+        .push_i           (sel_gnt[p]),
+        .push_strict_i    (sel_strict_i[p]),
+        .push_prio_i      (sel_prio_i[p]),
+        .push_frame_i     (port_frame[p]),
+        .room_strict_o    (room_strict[p]),
+        .room_other_o     (room_other[p]),
+        .lookahead_ok_o   (lookahead_ok_o[p]),
+        .pause_i          (pause_i[p]),
+        .port_enable_i    (port_enable_i[p]),
+        .flush_i          (port_flush[p]),
+        .flush_prio_i     (flush_prio),
+        .req_valid_o      (req_valid[p]),
+        .req_lossless_o   (req_lossless[p]),
+        .req_ptr_o        (req_ptr[p]),
+        .req_last_o       (req_last[p]),
+        .req_acct_o       (req_acct[p]),
+        .req_mcast_o      (req_mcast[p]),
+        .req_members_o    (req_members[p]),
+        .req_last_budget_o(req_last_budget[p]),
+        .grant_i          (grant[p]),
+        .chain_valid_i    (chain_valid[p]),
+        .chain_next_i     (chain_next),
+        .ret_req_o        (ret_req[p]),
+        .ret_frame_o      (ret_frame[p]),
+        .ret_grant_i      (ret_gnt[p]),
+        .cell_valid_i     (cell_valid[p]),
+        .cell_data_i      (rdata_i),
+        .m_tdata_o        (m_tdata_o[p]),
+        .m_tkeep_o        (m_tkeep_o[p]),
+        .m_tlast_o        (m_tlast_o[p]),
+        .m_tuser_o        (m_tuser_o[p]),
+        .m_tvalid_o       (m_tvalid_o[p]),
+        .m_tready_i       (m_tready_i[p]),
+        .boundary_o       (boundary_o[p]),
+        .txf_valid_o      (txf_valid_o[p]),
+        .txf_len_o        (txf_len_o[p]),
+        .txf_prio_o       (txf_prio_o[p]),
+        .txf_cls_o        (txf_cls_o[p]),
+        .txf_res_time_o   (txf_res_time_o[p])
+    );
+  end
+
+  // read engine
+  lub_tx_engine #(
+      .NUM_OUT  (NUM_OUT),
+      .PORT_BASE(PORT_BASE)
+  ) u_engine (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (req_valid),
+      .req_lossless_i   (req_lossless),
+      .req_ptr_i        (req_ptr),
+      .req_last_i       (req_last),
+      .req_acct_i       (req_acct),
+      .req_mcast_i      (req_mcast),
+      .req_members_i    (req_members),
+      .req_last_budget_i(req_last_budget),
+      .grant_o          (grant),
+      .chain_rd_valid_o (chain_rd_valid_o),
+      .chain_rd_ptr_o   (chain_rd_ptr_o),
+      .chain_rd_data_i  (chain_rd_data_i),
+      .chain_valid_o    (chain_valid),
+      .chain_next_o     (chain_next),
+      .rd_valid_o       (rd_valid_o),
+      .rd_ptr_o         (rd_ptr_o),
+      .rd_lossless_o    (rd_lossless_o),
+      .rd_tag_o         (rd_tag_o),
+      .rd_ready_i       (rd_ready_i),
+      .rdata_valid_i    (rdata_valid_i),
+      .rdata_tag_i      (rdata_tag_i),
+      .cell_valid_o     (cell_valid),
+      .rel_valid_o      (rel_valid_o),
+      .rel_o            (rel_o),
+      .rel_members_o    (rel_members_o)
+  );
+
+  // frames returned unsent, one a cycle
+  lub_rr_arb #(
+      .N(NUM_OUT)
+  ) u_ret_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ret_req),
+      .advance_i  (1'b1),
+      .gnt_o      (ret_gnt),
+      .gnt_idx_o  (ret_idx),
+      .gnt_valid_o(ret_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_valid_o <= 1'b0;
+      ret_frame_o <= '0;
+    end else begin
+      ret_valid_o <= ret_any;
+      if (ret_any) begin
+        ret_frame_o <= ret_frame[ret_idx];
+      end
+    end
+  end
+
+  `LUB_ASSERT(OneSelection, $onehot0(sel_ready_o))
+  `LUB_ASSERT(SelectionOnValid, (sel_ready_o & ~sel_valid_i) == '0)
+  `LUB_ASSERT(PopWithSelection, pop_valid_o == (sel_ready_o != '0))
+  `LUB_ASSERT(FlushInRange, flush_valid_i |-> (32'(flush_queue_i) < NQ))
+  `LUB_ASSERT_KNOWN(ReadValidKnown, rd_valid_o)
+  `LUB_ASSERT_KNOWN(PopValidKnown, pop_valid_o)
+
+endmodule

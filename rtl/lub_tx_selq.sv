@@ -1,0 +1,98 @@
+`include "lub_assert.svh"
+
+module lub_tx_selq
+  import lub_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 2,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // selected frames in
+    input  logic                    push_i,
+    input  lub_frame_t              push_frame_i,
+    input  logic       [PRIO_W-1:0] push_prio_i,
+    output logic                    full_o,
+    // flush of one queue of the port
+    input  logic                    mark_i,
+    input  logic       [PRIO_W-1:0] mark_prio_i,
+    // oldest frame, started or returned
+    output logic                    head_valid_o,
+    output lub_frame_t              head_frame_o,
+    output logic       [PRIO_W-1:0] head_prio_o,
+    output logic                    head_marked_o,
+    input  logic                    pop_i
+);
+
+  lub_frame_t [DEPTH-1:0] frame_q;
+  lub_frame_t [DEPTH-1:0] frame_d;
+  logic [DEPTH-1:0][PRIO_W-1:0] prio_q;
+  logic [DEPTH-1:0][PRIO_W-1:0] prio_d;
+  logic [DEPTH-1:0] marked_q;
+  logic [DEPTH-1:0] marked_d;
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_d;
+  logic [COUNT_W-1:0] kept;
+
+  // entry 0 is the head, a pop shifts the others down
+  always_comb begin
+    frame_d  = frame_q;
+    prio_d   = prio_q;
+    marked_d = marked_q;
+    if (pop_i) begin
+      for (int i = 0; i < DEPTH - 1; i++) begin
+        frame_d[i]  = frame_q[i+1];
+        prio_d[i]   = prio_q[i+1];
+        marked_d[i] = marked_q[i+1];
+      end
+      marked_d[DEPTH-1] = 1'b0;
+    end
+
+    kept = count_q - COUNT_W'(pop_i);
+    if (push_i) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (kept == COUNT_W'(i)) begin
+          frame_d[i]  = push_frame_i;
+          prio_d[i]   = push_prio_i;
+          marked_d[i] = 1'b0;
+        end
+      end
+    end
+    count_d = kept + COUNT_W'(push_i);
+
+    // a frame pushed in the flush cycle was popped from the queue before the flush
+    if (mark_i) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if ((COUNT_W'(i) < count_d) && (prio_d[i] == mark_prio_i)) begin
+          marked_d[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    frame_q <= frame_d;
+    prio_q  <= prio_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_q <= '0;
+      count_q  <= '0;
+    end else begin
+      marked_q <= marked_d;
+      count_q  <= count_d;
+    end
+  end
+
+  assign full_o = (32'(count_q) == DEPTH);
+  assign head_valid_o = (count_q != '0);
+  assign head_frame_o = frame_q[0];
+  assign head_prio_o = prio_q[0];
+  assign head_marked_o = marked_q[0];
+
+  `LUB_ASSERT(NoPushWhenFull, push_i |-> !full_o)
+  `LUB_ASSERT(NoPopWhenEmpty, pop_i |-> head_valid_o)
+  `LUB_ASSERT(CountInRange, 32'(count_q) <= DEPTH)
+
+endmodule
