@@ -16,7 +16,7 @@ for file in rtl/lub_"$unit".sv rtl/lub_"$unit"_*.sv; do
   [ -f "$file" ] && files+=("$file")
 done
 test ${#files[@]} -gt 0 || { echo "no RTL file for unit $unit"; exit 1; }
-cat dv/**/tests.list 2> /dev/null | grep -q -P "^[^#]*\bname=\Q$test\E(\s|$)" || { echo "no test named $test"; exit 1; }
+grep -h -q -P "^[^#]*\bname=\Q$test\E(\s|$)" dv/**/tests.list 2> /dev/null || { echo "no test named $test"; exit 1; }
 
 if [ ! -s "$table" ]; then
   printf '# deliberate test bugs: each row is applied to a copy of the tree, never to rtl/\n' > "$table"
