@@ -43,14 +43,20 @@ run_one() {
     FAIL*"exit "* | FAIL*"no pass line"*) status="killed" ;;
     *) status="error: ${result:-test $test did not run}" ;;
   esac
-  if [ "$status" = survived ] && [ -n "$waiver" ]; then
+  if [ "$status" = survived ] && [[ "$waiver" =~ ^equivalent\ over\ ([0-9]+)\ cycles ]]; then
+    if dv/mutants/equiv.sh "$file" "$target" "$old" "$new" "${BASH_REMATCH[1]}" > "$copy/equiv.log" 2>&1; then
+      status="$waiver"
+    else
+      status="survived, not equivalent over ${BASH_REMATCH[1]} cycles"
+    fi
+  elif [ "$status" = survived ] && [ -n "$waiver" ]; then
     status="waived, $waiver"
   fi
   echo "mutant $id: $status ($file:$target, $test)"
 }
 
 # at most two survivors may be waived, each with its reason in the last column
-waivers=$(grep -v -P '^(#|id\t|\s*$)' "$table" | awk -F'\t' '$7 != ""' | wc -l)
+waivers=$(grep -v -P '^(#|id\t|\s*$)' "$table" | awk -F'\t' '$7 != "" && $7 !~ /^equivalent over /' | wc -l)
 if [ "$waivers" -gt 2 ]; then
   echo "mutants: $waivers waivers, at most 2 are allowed"
   exit 1
@@ -67,7 +73,7 @@ killed=0
 other=0
 while IFS=$'\t' read -r id _; do
   cat "build/mutants/$id.result"
-  if grep -q -E ": (killed|waived, .*) \(" "build/mutants/$id.result"; then killed=$((killed + 1)); else other=$((other + 1)); fi
+  if grep -q -E ": (killed|waived, .*|equivalent over .*) \(" "build/mutants/$id.result"; then killed=$((killed + 1)); else other=$((other + 1)); fi
 done <<< "$rows"
 echo "mutants: $killed killed or waived, $other not killed"
 test "$other" -eq 0
