@@ -1,0 +1,103 @@
+`include "lub_assert.svh"
+
+module lub_buf
+  import lub_pkg::*;
+#(
+    parameter int unsigned TAG_W = PORT_W
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // allocator offers, wired beside the writes
+    input  logic     [ NUM_DIRS-1:0]             gnt_valid_i,
+    input  lub_ptr_t [ NUM_DIRS-1:0]             gnt_ptr_i,
+    // writes, one per direction
+    input  logic     [ NUM_DIRS-1:0]             wr_valid_i,
+    input  lub_ptr_t [ NUM_DIRS-1:0]             wr_ptr_i,
+    input  logic     [ NUM_DIRS-1:0][CELL_W-1:0] wr_data_i,
+    output logic     [ NUM_DIRS-1:0]             wr_ready_o,
+    // reads, one per direction
+    input  logic     [ NUM_DIRS-1:0]             rd_valid_i,
+    input  lub_ptr_t [ NUM_DIRS-1:0]             rd_ptr_i,
+    input  logic     [ NUM_DIRS-1:0]             rd_lossless_i,
+    input  logic     [ NUM_DIRS-1:0][ TAG_W-1:0] rd_tag_i,
+    output logic     [ NUM_DIRS-1:0]             rd_ready_o,
+    output logic     [ NUM_DIRS-1:0]             rdata_valid_o,
+    output logic     [ NUM_DIRS-1:0][ TAG_W-1:0] rdata_tag_o,
+    output logic     [ NUM_DIRS-1:0][CELL_W-1:0] rdata_o,
+    // banks read next cycle, for write steering
+    output logic     [NUM_BANKS-1:0]             read_banks_o
+);
+
+  logic [ NUM_DIRS-1:0]             wr_hold;
+  logic [NUM_BANKS-1:0]             bank_en;
+  logic [NUM_BANKS-1:0]             bank_we;
+  logic [NUM_BANKS-1:0][ ROW_W-1:0] bank_row;
+  logic [NUM_BANKS-1:0]             bank_from_hold;
+  logic [NUM_BANKS-1:0]             bank_dir;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] bank_wdata;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] bank_rdata;
+  logic [ NUM_DIRS-1:0][CELL_W-1:0] held_data_q;
+  logic [ NUM_DIRS-1:0][BANK_W-1:0] ret_bank;
+
+  lub_buf_sched #(
+      .TAG_W(TAG_W)
+  ) u_sched (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .gnt_valid_i     (gnt_valid_i),
+      .gnt_ptr_i       (gnt_ptr_i),
+      .wr_valid_i      (wr_valid_i),
+      .wr_ptr_i        (wr_ptr_i),
+      .wr_ready_o      (wr_ready_o),
+      .wr_hold_o       (wr_hold),
+      .rd_valid_i      (rd_valid_i),
+      .rd_ptr_i        (rd_ptr_i),
+      .rd_lossless_i   (rd_lossless_i),
+      .rd_tag_i        (rd_tag_i),
+      .rd_ready_o      (rd_ready_o),
+      .read_banks_o    (read_banks_o),
+      .bank_en_o       (bank_en),
+      .bank_we_o       (bank_we),
+      .bank_row_o      (bank_row),
+      .bank_from_hold_o(bank_from_hold),
+      .bank_dir_o      (bank_dir),
+      .ret_valid_o     (rdata_valid_o),
+      .ret_bank_o      (ret_bank),
+      .ret_tag_o       (rdata_tag_o)
+  );
+
+  // holding registers
+  always_ff @(posedge clk_i) begin
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      if (wr_hold[d]) begin
+        held_data_q[d] <= wr_data_i[d];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign bank_wdata[b] = bank_from_hold[b] ? held_data_q[bank_dir[b]] : wr_data_i[bank_dir[b]];
+
+    lub_ram_sp #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH(CELL_W)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .en_i     (bank_en[b]),
+        .wr_i     (bank_we[b]),
+        .addr_i   (bank_row[b]),
+        .wr_data_i(bank_wdata[b]),
+        .rd_data_o(bank_rdata[b])
+    );
+  end
+
+  for (genvar d = 0; d < NUM_DIRS; d++) begin : g_return
+    assign rdata_o[d] = bank_rdata[ret_bank[d]];
+  end
+
+  `LUB_ASSERT_KNOWN(WriteReadyKnown, wr_ready_o)
+  `LUB_ASSERT_KNOWN(ReadReadyKnown, rd_ready_o)
+  `LUB_ASSERT_KNOWN(ReturnValidKnown, rdata_valid_o)
+
+endmodule
