@@ -357,7 +357,7 @@ Commit timing
      - end of the checks
      - EPOCH increments in the next cycle, and every frame whose first beat is accepted after that takes the new epoch, on every port. The staged partition is loaded for carving, the port enables and multicast groups take effect for frames of the new epoch, and the queue enables take effect at once. The holds of the commit become active. CROSS_TIME of every port reads 0xFFFF.
    * - crossing of a named port
-     - its ingress has no frame of the old epoch between first beat and enqueue or drop, and its egress is between frames
+     - its ingress has no frame of the old epoch between first beat and enqueue or drop, and its egress has been between frames at least once since the acceptance
      - CROSS_TIME of the port holds the core cycles since acceptance, saturating at 0xFFFE.
    * - completion
      - every frame of the old epoch on every port has been enqueued or dropped, and the staging log has been copied into the old bank

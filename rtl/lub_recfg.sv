@@ -95,6 +95,7 @@ module lub_recfg
   logic applied_event_q;
   logic [NUM_PORTS-1:0] named_q;
   logic [NUM_PORTS-1:0] crossed_q;
+  logic [NUM_PORTS-1:0] egress_seen_q;
   logic [NUM_PORTS-1:0][15:0] cross_time_q;
   logic [15:0] timer_q;
 
@@ -293,7 +294,8 @@ module lub_recfg
 
   // completion and application
   assign drain = busy_q && !drained_q && all_old_zero;
-  assign crossing = busy_q ? (named_q & ~crossed_q & old_zero & boundary_i) : '0;
+  // the egress side has crossed at its first frame boundary after the acceptance
+  assign crossing = busy_q ? (named_q & ~crossed_q & old_zero & (egress_seen_q | boundary_i)) : '0;
   assign applied = busy_q && !applied_q && drained_q && ((named_q & ~(crossed_q | crossing)) == '0)
                    && flush_quiet;
 
@@ -309,6 +311,7 @@ module lub_recfg
       applied_event_q <= 1'b0;
       named_q <= '0;
       crossed_q <= '0;
+      egress_seen_q <= '0;
       cross_time_q <= {NUM_PORTS{CROSS_NONE}};
       timer_q <= '0;
     end else begin
@@ -326,9 +329,11 @@ module lub_recfg
         applied_q <= 1'b0;
         named_q <= ports_q;
         crossed_q <= '0;
+        egress_seen_q <= '0;
         cross_time_q <= {NUM_PORTS{CROSS_NONE}};
         timer_q <= 16'd1;
       end else if (busy_q) begin
+        egress_seen_q <= egress_seen_q | boundary_i;
         if (drain) begin
           drained_q <= 1'b1;
           replay_q <= 1'b1;
