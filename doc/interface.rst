@@ -171,7 +171,7 @@ Both resets are active low, asserted asynchronously and released through a synch
 
 A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. An egress frame cut by the reset ends without tlast, and the MAC must treat a core reset as an abort. After the reset the core runs an initialization pass of about 1,100 cycles. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
 
-A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration and counters untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after either reset ends is carried out normally once the block is ready.
+A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration and counters untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after a register-domain reset ends is carried out normally. After a core reset, accesses complete with PSLVERR and no effect until STATUS.INIT_DONE is set, and are carried out normally from then on.
 
 Ingress
 -------
@@ -266,14 +266,14 @@ Each egress port has its own scheduler over its eight queues. A queue is eligibl
 
 A token-bucket shaper adds its rate (bytes per cycle, 16 fraction bits) every cycle up to its burst, and subtracts the frame length plus the port's WIRE_OVERHEAD when a frame is selected. A rate of zero turns the shaper off.
 
-A frame is started when its first cell is read. A port selects further lower-class frames only while the beats it still has to send are below its look-ahead threshold, and lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A frame that has started is always sent whole.
+A frame is started when its first cell is read. A port selects further lower-class frames only while the beats it still has to send are below its look-ahead threshold of 8 beats, and lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A frame that has started is always sent whole.
 
 On egress, beats are sent back to back within a frame while the MAC takes them. tkeep is all ones except on the last beat. tuser carries on the first beat the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535.
 
 Residence time
 --------------
 
-Every lossless frame leaves within 40 cycles of its last beat in, plus the port time of the lossless frames ahead of it on its egress port and of one lower-class frame already started on that port when it was enqueued. The port time of a frame is its length plus 20 bytes of wire overhead at the port's line rate (7.8125 bytes per cycle for an RU port and 31.25 bytes per cycle for a DU port). The bound assumes a non-blocking egress sink and no pause.
+Every lossless frame leaves within 40 cycles of its last beat in, plus the port time of the lossless frames ahead of it on its egress port and of one lower-class frame already started on that port when it was enqueued. The port time of a frame is its length plus 20 bytes of wire overhead at the port's line rate (7.8125 bytes per cycle for an RU port and 31.25 bytes per cycle for a DU port). The bound applies to frames of a lossless class in a strict queue (QUEUE_CFG.STRICT), which is how lossless classes are meant to be mapped, and assumes a non-blocking egress sink, no pause, and no remap hold on the frame's flow.
 
 Multicast
 ---------
