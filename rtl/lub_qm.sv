@@ -7,6 +7,7 @@ module lub_qm
     parameter int unsigned QUEUE_BASE = NUM_DL_QUEUES,
     parameter bit MCAST_EN = 1'b0,
     parameter int unsigned CELLS = NUM_CELLS,
+    parameter int unsigned COPY_SLOTS = 1024,
     localparam int unsigned NQ = NUM_OUT * NUM_PRIOS,
     localparam int unsigned LQ_W = $clog2(NQ)
 ) (
@@ -33,6 +34,8 @@ module lub_qm
     // the last-cell flag serves the read engine only
     /* verilator lint_off UNUSEDSIGNAL */
     input  lub_release_t                         rel_i,
+    // copy mask of the frame whose cell was read, read only with multicast copies
+    input  logic         [     NUM_RU-1:0]       rel_members_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 ret_valid_i,
     input  lub_frame_t                           ret_frame_i,
@@ -72,6 +75,10 @@ module lub_qm
   localparam int unsigned IN_W = $clog2(NUM_IN);
   localparam int unsigned ADDR_W = $clog2(CELLS);
   localparam int unsigned RET_DEPTH = 4 * NUM_OUT;
+  localparam bit COPIES = MCAST_EN && DOWNLINK;
+  localparam int unsigned SLOT_W = $clog2(COPY_SLOTS);
+  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned COPIES_W = $clog2(NUM_RU + 1);
 
   typedef struct packed {
     lub_ptr_t                 first;
@@ -82,11 +89,12 @@ module lub_qm
     logic [NUM_RU-1:0]        members;
   } assembly_t;
 
-  typedef enum logic [1:0] {
-    OUTCOME_NONE    = 2'd0,
-    OUTCOME_ENQUEUE = 2'd1,
-    OUTCOME_DISCARD = 2'd2,
-    OUTCOME_DROP    = 2'd3
+  typedef enum logic [2:0] {
+    OUTCOME_NONE    = 3'd0,
+    OUTCOME_ENQUEUE = 3'd1,
+    OUTCOME_COPY    = 3'd2,
+    OUTCOME_DISCARD = 3'd3,
+    OUTCOME_DROP    = 3'd4
   } outcome_e;
 
   // frame assembly per ingress port
@@ -107,6 +115,14 @@ module lub_qm
   assign cell_write  = ev_valid_i && !ev_i.abort;
   assign frame_end   = cell_write && ev_i.hdr.last;
   assign abort_cells = ev_valid_i && ev_i.abort && open;
+
+  // copies go to the members that have a free copy slot; the others count as read already
+  logic              mcast_end;
+  logic [NUM_RU-1:0] slot_avail;
+  logic [NUM_RU-1:0] linked;
+
+  assign mcast_end = frame_end && (ev_i.res.dest.kind == DEST_MCAST);
+  assign linked    = COPIES ? (ev_i.members & slot_avail) : '0;
 
   always_comb begin
     assembly_next = assembly;
@@ -202,6 +218,10 @@ module lub_qm
     desc_new.ts          = ev_i.hdr.ts;
     desc_new.pcp         = ev_i.hdr.pcp;
     desc_new.members     = assembly_next.members;
+    if (mcast_end) begin
+      desc_new.mcast   = (linked != '0);
+      desc_new.members = linked;
+    end
     if (ev_i.abort && !open) begin
       desc_new.acct = ev_i.charge.acct;
     end
@@ -294,13 +314,17 @@ module lub_qm
   lub_frame_t                 out_frame_q;
   lub_port_t                  out_port_q;
   lub_queue_t                 out_dest_q;
+  logic       [   NUM_RU-1:0] out_members_q;
+  logic       [   PRIO_W-1:0] out_cls_q;
 
   always_comb begin
     outcome_d = OUTCOME_NONE;
     if (frame_end && (ev_i.res.dest.kind == DEST_UNICAST)) begin
       outcome_d = OUTCOME_ENQUEUE;
+    end else if (mcast_end && (linked != '0)) begin
+      outcome_d = OUTCOME_COPY;
     end else if (frame_end) begin
-      // without copy lists a multicast frame is discarded whole and reported as a drop
+      // a multicast frame without a copy is discarded whole and reported as a drop
       outcome_d = OUTCOME_DISCARD;
     end else if (abort_cells) begin
       outcome_d = OUTCOME_DISCARD;
@@ -323,8 +347,10 @@ module lub_qm
       out_frame_q.first <= desc_wr_ptr;
       out_frame_q.desc  <= desc_new;
       out_port_q        <= ev_i.hdr.port;
-      out_dest_q        <= ev_i.res.dest.dest;
+      out_dest_q        <= mcast_end ? assembly_next.acct.queue : ev_i.res.dest.dest;
       out_match_q       <= hold_match;
+      out_members_q     <= linked;
+      out_cls_q         <= ev_i.res.dest.cls;
     end
   end
 
@@ -332,10 +358,15 @@ module lub_qm
   assign done_port_o     = out_port_q;
   assign done_epoch_o    = out_frame_q.desc.epoch;
   assign done_queue_o    = out_dest_q;
-  assign done_drop_o     = (outcome_q != OUTCOME_ENQUEUE);
+  assign done_drop_o     = (outcome_q != OUTCOME_ENQUEUE) && (outcome_q != OUTCOME_COPY);
   assign link_free       = (outcome_q == OUTCOME_NONE) || (outcome_q == OUTCOME_DROP);
   assign done_lossless_o = out_frame_q.desc.acct.lossless;
   assign done_len_o      = out_frame_q.desc.len;
+
+  logic                 release_hold;
+  logic [   HOLD_W-1:0] release_idx;
+  logic [   HOLD_W-1:0] park_idx;
+  logic [NUM_HOLDS-1:0] copy_parked;
 
   lub_qm_holds #(
       .NQ        (NQ),
@@ -352,10 +383,12 @@ module lub_qm
       .match_flow_hit_i(ev_i.res.flow_hit),
       .match_epoch_i   (ev_i.hdr.epoch),
       .match_o         (hold_match),
-      .park_check_i    (outcome_q == OUTCOME_ENQUEUE),
+      .park_check_i    ((outcome_q == OUTCOME_ENQUEUE) || (outcome_q == OUTCOME_COPY)),
+      .park_copy_i     (outcome_q == OUTCOME_COPY),
       .park_match_i    (out_match_q),
       .park_ptr_i      (out_frame_q.first),
       .park_o          (park),
+      .park_idx_o      (park_idx),
       .link_wr_valid_o (park_link_wr),
       .link_wr_ptr_o   (park_link_ptr),
       .link_wr_next_o  (park_link_next),
@@ -365,6 +398,9 @@ module lub_qm
       .append_head_o   (append_head),
       .append_tail_o   (append_tail),
       .append_frames_o (append_frames),
+      .release_o       (release_hold),
+      .release_idx_o   (release_idx),
+      .copy_parked_i   (copy_parked),
       .busy_o          (holds_busy)
   );
 
@@ -395,52 +431,181 @@ module lub_qm
     end
   end
 
-  // a flush waits for a cycle in which nothing else writes a frame link
+  // a flush waits for a cycle in which nothing else writes a frame link or a copy link
   logic flush;
 
   assign flush_ready_o = link_free && !holds_busy;
   assign flush         = flush_valid_i && flush_ready_o;
 
+  // copy lists between the queues and the copy memories
+  logic     [            NQ-1:0]              copy_avail;
+  logic     [            NQ-1:0]              copy_known;
+  logic     [            NQ-1:0][ SLOT_W-1:0] copy_slot;
+  lub_ptr_t [            NQ-1:0]              copy_first;
+  logic     [            NQ-1:0][STAMP_W-1:0] copy_stamp;
+  logic     [            NQ-1:0]              copy_enq;
+  lub_cnt_t [            NQ-1:0]              copy_enq_frames;
+  logic                                       copy_enq_single;
+  logic     [            NQ-1:0][ SLOT_W-1:0] copy_enq_slot;
+  logic     [            NQ-1:0]              copy_bypass;
+  logic                                       copy_take;
+  logic     [          LQ_W-1:0]              copy_take_queue;
+  logic                                       copy_pop;
+  logic     [        SLOT_W-1:0]              copy_pop_slot;
+  logic                                       copy_splice_valid;
+  logic     [        SLOT_W-1:0]              copy_splice_slot;
+  lub_ptr_t                                   copy_splice_first;
+  logic     [            NQ-1:0][STAMP_W-1:0] stamp;
+
+  // flushed copies towards the walker
+  logic     [        NUM_RU-1:0]              disc_ready;
+  lub_ptr_t [        NUM_RU-1:0]              disc_first;
+  logic                                       disc_fetch;
+  logic     [$clog2(NUM_RU)-1:0]              disc_port;
+  logic                                       disc_idle;
+
   // queues
-  logic     splice_valid;
-  lub_ptr_t splice_head;
-  lub_ptr_t splice_tail;
+  logic                                       splice_valid;
+  lub_ptr_t                                   splice_head;
+  lub_ptr_t                                   splice_tail;
 
   lub_qm_queues #(
-      .NQ(NQ)
+      .NQ     (NQ),
+      .COPIES (COPIES),
+      .SLOTS  (COPY_SLOTS),
+      .STAMP_W(STAMP_W)
   ) u_queues (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enq_valid_i    (enq),
-      .enq_queue_i    (enq_queue),
-      .enq_frame_i    (enq_frame),
-      .enq_has_desc_i (enq_has_desc),
-      .enq_tail_i     (enq_tail),
-      .enq_frames_i   (enq_frames),
-      .head_valid_o   (head_valid_o),
-      .head_o         (head_o),
-      .pop_valid_i    (pop_valid_i),
-      .pop_queue_i    (pop_queue_i),
-      .flush_i        (flush),
-      .flush_queue_i  (flush_queue_i),
-      .splice_valid_o (splice_valid),
-      .splice_head_o  (splice_head),
-      .splice_tail_o  (splice_tail),
-      .rd_valid_o     (queue_rd),
-      .rd_ptr_o       (queue_rd_ptr),
-      .desc_rd_i      (desc_rd_data),
-      .link_rd_i      (link_rd_data),
-      .link_wr_valid_o(queue_link_wr),
-      .link_wr_ptr_o  (queue_link_ptr),
-      .link_wr_next_o (queue_link_next),
-      .enq_frames_o   (enq_frames_o),
-      .deq_frames_o   (deq_frames_o),
-      .queue_frames_o (queue_frames_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enq_valid_i        (enq),
+      .enq_queue_i        (enq_queue),
+      .enq_frame_i        (enq_frame),
+      .enq_has_desc_i     (enq_has_desc),
+      .enq_tail_i         (enq_tail),
+      .enq_frames_i       (enq_frames),
+      .copy_avail_i       (copy_avail),
+      .copy_known_i       (copy_known),
+      .copy_slot_i        (copy_slot),
+      .copy_first_i       (copy_first),
+      .copy_stamp_i       (copy_stamp),
+      .copy_enq_i         (copy_enq),
+      .copy_enq_frames_i  (copy_enq_frames),
+      .copy_enq_single_i  (copy_enq_single),
+      .copy_enq_slot_i    (copy_enq_slot),
+      .copy_frame_i       (out_frame_q),
+      .copy_bypass_o      (copy_bypass),
+      .copy_take_o        (copy_take),
+      .copy_take_queue_o  (copy_take_queue),
+      .copy_pop_o         (copy_pop),
+      .copy_pop_slot_o    (copy_pop_slot),
+      .copy_splice_valid_o(copy_splice_valid),
+      .copy_splice_slot_o (copy_splice_slot),
+      .copy_splice_first_o(copy_splice_first),
+      .stamp_o            (stamp),
+      .head_valid_o       (head_valid_o),
+      .head_o             (head_o),
+      .pop_valid_i        (pop_valid_i),
+      .pop_queue_i        (pop_queue_i),
+      .flush_i            (flush),
+      .flush_queue_i      (flush_queue_i),
+      .splice_valid_o     (splice_valid),
+      .splice_head_o      (splice_head),
+      .splice_tail_o      (splice_tail),
+      .rd_valid_o         (queue_rd),
+      .rd_ptr_o           (queue_rd_ptr),
+      .desc_rd_i          (desc_rd_data),
+      .link_rd_i          (link_rd_data),
+      .link_wr_valid_o    (queue_link_wr),
+      .link_wr_ptr_o      (queue_link_ptr),
+      .link_wr_next_o     (queue_link_next),
+      .enq_frames_o       (enq_frames_o),
+      .deq_frames_o       (deq_frames_o),
+      .queue_frames_o     (queue_frames_o)
   );
 
+  // copy memories of the egress ports
+  if (COPIES) begin : g_copies
+    lub_qm_copies #(
+        .NQ     (NQ),
+        .SLOTS  (COPY_SLOTS),
+        .STAMP_W(STAMP_W)
+    ) u_copies (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .copy_valid_i  (outcome_q == OUTCOME_COPY),
+        .members_i     (out_members_q),
+        .cls_i         (out_cls_q),
+        .first_i       (out_frame_q.first),
+        .park_i        (park),
+        .park_hold_i   (park_idx),
+        .slot_avail_o  (slot_avail),
+        .release_i     (release_hold),
+        .release_hold_i(release_idx),
+        .side_used_o   (copy_parked),
+        .stamp_i       (stamp),
+        .avail_o       (copy_avail),
+        .known_o       (copy_known),
+        .next_slot_o   (copy_slot),
+        .next_first_o  (copy_first),
+        .next_stamp_o  (copy_stamp),
+        .enq_o         (copy_enq),
+        .enq_frames_o  (copy_enq_frames),
+        .enq_single_o  (copy_enq_single),
+        .enq_slot_o    (copy_enq_slot),
+        .bypass_i      (copy_bypass),
+        .take_i        (copy_take),
+        .take_queue_i  (copy_take_queue),
+        .pop_i         (copy_pop),
+        .pop_queue_i   (pop_queue_i),
+        .pop_slot_i    (copy_pop_slot),
+        .flush_i       (flush),
+        .flush_queue_i (flush_queue_i),
+        .splice_valid_i(copy_splice_valid),
+        .splice_slot_i (copy_splice_slot),
+        .splice_first_i(copy_splice_first),
+        .disc_ready_o  (disc_ready),
+        .disc_first_o  (disc_first),
+        .disc_fetch_i  (disc_fetch),
+        .disc_port_i   (disc_port),
+        .disc_idle_o   (disc_idle)
+    );
+  end else begin : g_no_copies
+    // the copy outputs of the queues stay unread, since they are constant here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_copy;
+    assign unused_copy = ^{copy_bypass, copy_take, copy_take_queue, copy_pop, copy_pop_slot,
+        copy_splice_valid, copy_splice_slot, copy_splice_first, stamp, disc_fetch, disc_port,
+        park_idx, release_hold, release_idx, out_members_q, out_cls_q};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign slot_avail = '0;
+    assign copy_parked = '0;
+    assign copy_avail = '0;
+    assign copy_known = '0;
+    assign copy_slot = '0;
+    assign copy_first = '0;
+    assign copy_stamp = '0;
+    assign copy_enq = '0;
+    assign copy_enq_frames = '0;
+    assign copy_enq_single = 1'b0;
+    assign copy_enq_slot = '0;
+    assign disc_ready = '0;
+    assign disc_first = '0;
+    assign disc_idle = 1'b1;
+  end
+
   // discard walker
+  logic                       walk_idle;
+  logic                       cnt_valid;
+  lub_ptr_t                   cnt_ptr;
+  logic        [COPIES_W-1:0] cnt_copies;
+  lub_charge_t                cnt_chg;
+  logic                       cnt_room;
+  logic                       cnt_idle;
+
   lub_qm_walker #(
-      .RET_DEPTH(RET_DEPTH)
+      .RET_DEPTH (RET_DEPTH),
+      .COPY_PORTS(NUM_RU)
   ) u_walker (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -459,6 +624,10 @@ module lub_qm
       .link_wr_valid_o (walk_link_wr),
       .link_wr_ptr_o   (walk_link_ptr),
       .link_wr_next_o  (walk_link_next),
+      .disc_ready_i    (disc_ready),
+      .disc_first_i    (disc_first),
+      .disc_fetch_o    (disc_fetch),
+      .disc_port_o     (disc_port),
       .chain_rd_valid_o(walk_chain_rd),
       .chain_rd_ptr_o  (walk_chain_ptr),
       .chain_rd_i      (walk_chain_data),
@@ -466,33 +635,82 @@ module lub_qm
       .free_ptr_o      (free_ptr_o[1]),
       .chg_valid_o     (chg_valid_o[1]),
       .chg_o           (chg_o[1]),
-      .idle_o          (walker_idle_o)
+      .cnt_valid_o     (cnt_valid),
+      .cnt_ptr_o       (cnt_ptr),
+      .cnt_copies_o    (cnt_copies),
+      .cnt_chg_o       (cnt_chg),
+      .cnt_room_i      (cnt_room),
+      .idle_o          (walk_idle)
   );
 
-  // release of cells read
-  logic        rel_valid_q;
-  lub_ptr_t    rel_ptr_q;
-  lub_charge_t rel_charge_q;
+  assign walker_idle_o = walk_idle && disc_idle && cnt_idle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_valid_q <= 1'b0;
-    end else begin
-      rel_valid_q <= rel_valid_i;
+  // release of cells read; with copies, through the read counts
+  logic init_done;
+
+  if (COPIES) begin : g_counted
+    lub_qm_count #(
+        .CELLS(CELLS)
+    ) u_count (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .init_done_o  (init_done),
+        .rel_valid_i  (rel_valid_i),
+        .rel_i        (rel_i),
+        .rel_members_i(rel_members_i),
+        .walk_valid_i (cnt_valid),
+        .walk_ptr_i   (cnt_ptr),
+        .walk_copies_i(cnt_copies),
+        .walk_charge_i(cnt_chg),
+        .walk_room_o  (cnt_room),
+        .idle_o       (cnt_idle),
+        .free_valid_o (free_valid_o[0]),
+        .free_ptr_o   (free_ptr_o[0]),
+        .chg_o        (chg_o[0])
+    );
+
+    assign chg_valid_o[0] = free_valid_o[0];
+  end else begin : g_direct
+    logic        rel_valid_q;
+    lub_ptr_t    rel_ptr_q;
+    lub_charge_t rel_charge_q;
+    logic        init_done_q;
+
+    // no walked copy reaches the counts here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        unused_cnt;
+    assign unused_cnt = ^{cnt_valid, cnt_ptr, cnt_copies, cnt_chg};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rel_valid_q <= 1'b0;
+        init_done_q <= 1'b0;
+      end else begin
+        rel_valid_q <= rel_valid_i;
+        init_done_q <= 1'b1;
+      end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (rel_valid_i) begin
+        rel_ptr_q    <= rel_i.ptr;
+        rel_charge_q <= '{budget: rel_i.budget, acct: rel_i.acct};
+      end
+    end
+
+    assign free_valid_o[0] = rel_valid_q;
+    assign free_ptr_o[0]   = rel_ptr_q;
+    assign chg_valid_o[0]  = rel_valid_q;
+    assign chg_o[0]        = rel_charge_q;
+    assign cnt_room        = 1'b1;
+    assign cnt_idle        = 1'b1;
+    assign init_done       = init_done_q;
+
+    `LUB_ASSERT(UnicastRelease, rel_valid_i |-> !rel_i.mcast)
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rel_valid_i) begin
-      rel_ptr_q    <= rel_i.ptr;
-      rel_charge_q <= '{budget: rel_i.budget, acct: rel_i.acct};
-    end
-  end
-
-  assign free_valid_o[0] = rel_valid_q;
-  assign free_ptr_o[0]   = rel_ptr_q;
-  assign chg_valid_o[0]  = rel_valid_q;
-  assign chg_o[0]        = rel_charge_q;
+  assign init_done_o = init_done;
 
   // cells held
   lub_cnt_t cells_held_q;
@@ -508,19 +726,6 @@ module lub_qm
 
   assign cells_held_o = cells_held_q;
 
-  // no memory needs clearing
-  logic init_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= 1'b1;
-    end
-  end
-
-  assign init_done_o = init_done_q;
-
   `LUB_ASSERT(
       EventPortInRange,
       ev_valid_i |-> (lub_port_t'(ev_i.hdr.port - lub_port_t'(IN_BASE)) < lub_port_t'(NUM_IN)))
@@ -529,7 +734,6 @@ module lub_qm
   `LUB_ASSERT(
       UnicastQueueInRange,
       frame_end && (ev_i.res.dest.kind != DEST_MCAST) |-> (ev_i.res.dest.kind == DEST_UNICAST) && (lub_queue_t'(ev_i.res.dest.dest - lub_queue_t'(QUEUE_BASE)) < lub_queue_t'(NQ)))
-  `LUB_ASSERT(UnicastRelease, rel_valid_i |-> !rel_i.mcast)
   `LUB_ASSERT(ChainReadInRange, chain_rd_valid_i |-> (32'(chain_rd_ptr_i) < CELLS))
   `LUB_ASSERT(ChainWriteInRange, chain_wr |-> (32'(assembly.prev) < CELLS))
   `LUB_ASSERT(WalkReadInRange, walk_chain_rd |-> (32'(walk_chain_ptr) < CELLS))
@@ -539,6 +743,10 @@ module lub_qm
   `LUB_ASSERT(OneFrameRead, !(queue_rd && walk_rd))
   `LUB_ASSERT(OneLinkWrite, $onehot0({queue_link_wr, walk_link_wr, park_link_wr}))
   `LUB_ASSERT(OneEnqueue, !(append && (outcome_q == OUTCOME_ENQUEUE)))
+  `LUB_ASSERT(ReleaseApart,
+              release_hold |-> (outcome_q == OUTCOME_NONE) || (outcome_q == OUTCOME_DROP))
+  `LUB_ASSERT(FreedApart, !(free_valid_o[0] && free_valid_o[1] && (free_ptr_o[0] == free_ptr_o[1])))
+  `LUB_ASSERT(CopiesOfMembers, mcast_end |-> ((linked & ~ev_i.members) == '0))
 
   if (!MCAST_EN) begin : g_unicast_only
     `LUB_ASSERT(NoMulticast, !(frame_end && (ev_i.res.dest.kind == DEST_MCAST)))

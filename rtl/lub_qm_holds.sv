@@ -21,9 +21,11 @@ module lub_qm_holds
     output logic       [NUM_HOLDS-1:0] match_o,
     // parking in the enqueue cycle
     input  logic                       park_check_i,
+    input  logic                       park_copy_i,
     input  logic       [NUM_HOLDS-1:0] park_match_i,
     input  lub_ptr_t                   park_ptr_i,
     output logic                       park_o,
+    output logic       [   HOLD_W-1:0] park_idx_o,
     output logic                       link_wr_valid_o,
     output lub_ptr_t                   link_wr_ptr_o,
     output lub_ptr_t                   link_wr_next_o,
@@ -34,6 +36,10 @@ module lub_qm_holds
     output lub_ptr_t                   append_head_o,
     output lub_ptr_t                   append_tail_o,
     output lub_cnt_t                   append_frames_o,
+    // release, also of parked copies kept elsewhere
+    output logic                       release_o,
+    output logic       [   HOLD_W-1:0] release_idx_o,
+    input  logic       [NUM_HOLDS-1:0] copy_parked_i,
     output logic                       busy_o
 );
 
@@ -64,8 +70,8 @@ module lub_qm_holds
       pcp_hit = !match_flow_hit_i
           && (match_port_i == hold_i[h].key[FLOW_KEY_W-1-:PORT_W])
           && (match_pcp_i == hold_i[h].key[PRIO_W-1:0]);
-      match_o[h] = hold_i[h].valid && (match_epoch_i == hold_i[h].epoch)
-          && (hold_i[h].pcp_hold ? pcp_hit : key_hit);
+      match_o[h] = hold_i[h].valid && !epoch_before(match_epoch_i, hold_i[h].epoch) &&
+          (hold_i[h].pcp_hold ? pcp_hit : key_hit);
     end
   end
 
@@ -85,7 +91,12 @@ module lub_qm_holds
     end
   end
 
-  assign link_wr_valid_o = park_o && side_used[park_idx];
+  // a parked copy waits on the copy side lists, not on this one
+  logic park_frame;
+
+  assign park_frame      = park_o && !park_copy_i;
+  assign park_idx_o      = park_idx;
+  assign link_wr_valid_o = park_frame && side_used[park_idx];
   assign link_wr_ptr_o   = side_tail_q[park_idx];
   assign link_wr_next_o  = park_ptr_i;
 
@@ -108,6 +119,8 @@ module lub_qm_holds
   assign append_head_o   = side_head_q[append_idx];
   assign append_tail_o   = side_tail_q[append_idx];
   assign append_frames_o = side_frames_q[append_idx];
+  assign release_o       = append;
+  assign release_idx_o   = append_idx;
   assign busy_o          = (pending_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,7 +137,7 @@ module lub_qm_holds
           released_q[h] <= 1'b0;
         end
       end
-      if (park_o) begin
+      if (park_frame) begin
         side_frames_q[park_idx] <= side_frames_q[park_idx] + lub_cnt_t'(1);
       end
       if (append) begin
@@ -141,7 +154,7 @@ module lub_qm_holds
         new_queue_q[h] <= hold_i[h].new_queue;
       end
     end
-    if (park_o) begin
+    if (park_frame) begin
       side_tail_q[park_idx] <= park_ptr_i;
       if (!side_used[park_idx]) begin
         side_head_q[park_idx] <= park_ptr_i;
@@ -149,7 +162,7 @@ module lub_qm_holds
     end
   end
 
-  assign hold_parked_o = pending_q | side_used;
+  assign hold_parked_o = pending_q | side_used | copy_parked_i;
 
   `LUB_ASSERT(ParkAndAppendApart, !(park_o && append))
   `LUB_ASSERT(ReleaseOfHeldFlow, (hold_release_i & ~hold_valid) == '0)

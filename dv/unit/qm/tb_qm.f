@@ -3,10 +3,14 @@
 ../../../rtl/common/lub_fifo.sv
 ../../../rtl/common/lub_rr_arb.sv
 ../../../rtl/common/lub_ram_1r1w.sv
+../../../rtl/lub_qm_slots.sv
+../../../rtl/lub_qm_copies.sv
+../../../rtl/lub_qm_count.sv
 ../../../rtl/lub_qm_queues.sv
 ../../../rtl/lub_qm_walker.sv
 ../../../rtl/lub_qm_holds.sv
 ../../../rtl/lub_qm.sv
 tb_qm_if.sv
 tb_qm_pkg.sv
+tb_qm_mcast_pkg.sv
 tb_qm.sv

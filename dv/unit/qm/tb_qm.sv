@@ -1,11 +1,13 @@
 module tb_qm
   import lub_pkg::*;
   import tb_qm_pkg::*;
+  import tb_qm_mcast_pkg::*;
 #(
     parameter int unsigned NUM_OUT = NUM_DU,
     parameter int unsigned QUEUE_BASE = NUM_DL_QUEUES,
     parameter bit MCAST_EN = 1'b0,
     parameter int unsigned CELLS = 64,
+    parameter int unsigned COPY_SLOTS = 1024,
     parameter int unsigned CYCLES = 6000
 );
 
@@ -35,7 +37,8 @@ module tb_qm
       .NUM_OUT   (NUM_OUT),
       .QUEUE_BASE(QUEUE_BASE),
       .MCAST_EN  (MCAST_EN),
-      .CELLS     (CELLS)
+      .CELLS     (CELLS),
+      .COPY_SLOTS(COPY_SLOTS)
   ) dut (
       .clk_i           (bus.clk),
       .rst_ni          (bus.rst_n),
@@ -51,6 +54,7 @@ module tb_qm
       .chain_rd_data_o (bus.chain_rd_data),
       .rel_valid_i     (bus.rel_valid),
       .rel_i           (bus.rel),
+      .rel_members_i   (bus.rel_members),
       .ret_valid_i     (bus.ret_valid),
       .ret_frame_i     (bus.ret_frame),
       .free_valid_o    (bus.free_valid),
@@ -99,7 +103,7 @@ module tb_qm
   end
 
   // test
-  qm_env env;
+  qm_mcast_env env;
 
   initial begin
     qm_cfg cfg;
@@ -110,6 +114,8 @@ module tb_qm
     cfg.num_in     = (NUM_OUT == NUM_RU) ? NUM_DU : NUM_RU;
     cfg.cells      = CELLS;
     cfg.cycles     = CYCLES;
+    cfg.mcast      = MCAST_EN && (NUM_OUT == NUM_RU);
+    cfg.copy_slots = COPY_SLOTS;
     env            = new(bus, cfg);
     env.run();
     $finish;

@@ -17,6 +17,7 @@ interface tb_qm_if;
   lub_ptr_t                             chain_rd_ptr;
   logic                                 rel_valid;
   lub_release_t                         rel;
+  logic         [     NUM_RU-1:0]       rel_members;
   logic                                 ret_valid;
   lub_frame_t                           ret_frame;
   logic                                 flush_valid;

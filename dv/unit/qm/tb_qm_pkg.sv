@@ -5,7 +5,8 @@ package tb_qm_pkg;
     CELL_FREE,
     CELL_LIVE,
     CELL_DISCARD,
-    CELL_READ
+    CELL_READ,
+    CELL_COUNTED
   } cell_state_e;
 
   typedef struct {
@@ -24,6 +25,8 @@ package tb_qm_pkg;
     int unsigned num_in;
     int unsigned cells;
     int unsigned cycles;
+    bit          mcast;
+    int unsigned copy_slots;
   endclass
 
   // a frame of the reference model, with the cells it was given
@@ -42,6 +45,11 @@ package tb_qm_pkg;
     logic                          flow_hit;
     logic        [FRAME_LEN_W-1:0] len;
     logic        [  NUM_HOLDS-1:0] matched;
+    // multicast: members admitted at the first cell, members that got a copy, class
+    bit                            mcast;
+    logic        [     NUM_RU-1:0] admitted;
+    logic        [     NUM_RU-1:0] members;
+    int                            cls;
 
     function lub_desc_t desc();
       lub_desc_t d;
@@ -55,11 +63,20 @@ package tb_qm_pkg;
       d.last_budget = budgets[budgets.size()-1];
       d.ts          = ts;
       d.pcp         = pcp;
+      d.mcast       = mcast && (members != '0);
+      d.members     = d.mcast ? members : '0;
       return d;
+    endfunction
+
+    function int copies();
+      int total;
+      total = 0;
+      for (int p = 0; p < int'(NUM_RU); p++) total += int'(members[p]);
+      return total;
     endfunction
   endclass
 
-  // a popped frame walked by the stand-in read engine
+  // a popped frame or copy walked by the stand-in read engine
   class qm_reader;
     qm_frame  frame;
     int       idx;
@@ -73,17 +90,20 @@ package tb_qm_pkg;
     int              errors;
     int              cycle;
 
-    // allocator and cell states
-    lub_ptr_t        free_list     [            $];
-    cell_state_e     state         [           ];
-    lub_charge_t     charge        [           ];
+    // allocator and cell states; a multicast cell counts the copies that still need it
+    lub_ptr_t        free_list      [            $];
+    cell_state_e     state          [           ];
+    lub_charge_t     charge         [           ];
+    int              remaining      [           ];
+    bit              walked         [           ];
     int              held;
 
     // ingress
-    qm_frame         building      [    NUM_PORTS];
+    qm_frame         building       [    NUM_PORTS];
+    qm_frame         script         [            $];
     qm_frame         enq_next;
     bit              disc_next;
-    done_t           done_expect   [            $];
+    done_t           done_expect    [            $];
     bit              traffic_on;
     int              fixed_queue;
     int              fixed_cells;
@@ -91,31 +111,42 @@ package tb_qm_pkg;
     int              start_limit;
     int              stats[string];
 
-    // queues
-    qm_frame         queues        [NUM_DL_QUEUES] [$];
-    int unsigned     enq_count     [NUM_DL_QUEUES];
-    int unsigned     deq_count     [NUM_DL_QUEUES];
-    int              no_head       [NUM_DL_QUEUES];
+    // queues, unicast frames and copies in one list each, in enqueue order
+    qm_frame         queues         [NUM_DL_QUEUES] [$];
+    int unsigned     enq_count      [NUM_DL_QUEUES];
+    int unsigned     deq_count      [NUM_DL_QUEUES];
+    int              no_head        [NUM_DL_QUEUES];
+
+    // copy slots per port: queued or parked copies, recent pops, flushed copies not yet walked
+    int              slot_used      [       NUM_RU];
+    int              flushed_slots  [       NUM_RU];
+    int              pop_cycles     [       NUM_RU] [$];
+    int              walker_busy_at;
+    bit              exact_slots;
 
     // read engine, returns and flush
-    qm_reader        readers       [            $];
+    qm_reader        readers        [            $];
     qm_reader        wait_reader;
-    lub_ptr_t        rel_expect    [            $];
-    int              rel_cycle     [            $];
-    qm_frame         to_return     [            $];
+    lub_ptr_t        due_ptr        [            $];
+    int              due_cycle      [            $];
+    qm_frame         to_return      [            $];
     int              last_return;
     bit              flush_active;
     int              flush_queue;
     int              flush_cycle;
+    int              force_pop;
+    bit              force_return;
 
-    // remap holds and their side lists
-    lub_hold_t       holds         [    NUM_HOLDS];
-    bit              released      [    NUM_HOLDS];
-    bit              pending       [    NUM_HOLDS];
-    bit              pending_next  [    NUM_HOLDS];
-    bit              dropped       [    NUM_HOLDS];
-    int              idle_since    [    NUM_HOLDS];
-    qm_frame         side          [    NUM_HOLDS] [$];
+    // remap holds, their side lists and their parked copies
+    lub_hold_t       holds          [    NUM_HOLDS];
+    bit              released       [    NUM_HOLDS];
+    bit              pending        [    NUM_HOLDS];
+    bit              pending_next   [    NUM_HOLDS];
+    bit              dropped        [    NUM_HOLDS];
+    int              idle_since     [    NUM_HOLDS];
+    qm_frame         side           [    NUM_HOLDS] [$];
+    qm_frame         cside          [    NUM_HOLDS] [$];
+    int              ccls           [    NUM_HOLDS];
     int              hold_rate;
 
     // rates in percent per cycle
@@ -126,20 +157,29 @@ package tb_qm_pkg;
     int              ret_rate;
     int              max_cells;
     int              pop_only;
+    int              mcast_rate;
 
     function new(virtual tb_qm_if bus, qm_cfg cfg);
       this.bus = bus;
       this.cfg = cfg;
       state = new[cfg.cells];
       charge = new[cfg.cells];
+      remaining = new[cfg.cells];
+      walked = new[cfg.cells];
       for (int i = 0; i < int'(cfg.cells); i++) begin
         state[i] = CELL_FREE;
+        remaining[i] = 0;
+        walked[i] = 1'b0;
         free_list.push_back(lub_ptr_t'(i));
       end
       for (int q = 0; q < int'(NUM_DL_QUEUES); q++) begin
         enq_count[q] = 0;
         deq_count[q] = 0;
         no_head[q]   = 0;
+      end
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        slot_used[p] = 0;
+        flushed_slots[p] = 0;
       end
       for (int h = 0; h < int'(NUM_HOLDS); h++) begin
         holds[h] = '0;
@@ -148,10 +188,12 @@ package tb_qm_pkg;
         pending_next[h] = 1'b0;
         dropped[h] = 1'b0;
         idle_since[h] = 0;
+        ccls[h] = 0;
       end
       fixed_queue = -1;
       start_limit = -1;
       pop_only = -1;
+      force_pop = -1;
       last_return = 0;
     endfunction
 
@@ -164,10 +206,18 @@ package tb_qm_pkg;
       return $urandom_range(99) < percent;
     endfunction
 
+    // busy queues, shared by unicast frames and copies in the multicast build
     function int rand_queue();
       if (fixed_queue >= 0) return fixed_queue;
-      if (chance(60)) return $urandom_range(2);
+      if (chance(60)) begin
+        if (cfg.mcast) return int'($urandom_range(cfg.nq / NUM_PRIOS - 1)) * NUM_PRIOS + rand_cls();
+        return $urandom_range(2);
+      end
       return $urandom_range(cfg.nq - 1);
+    endfunction
+
+    function int rand_cls();
+      return chance(70) ? $urandom_range(2) : $urandom_range(NUM_PRIOS - 1);
     endfunction
 
     // idle values, with random payloads where valid is low
@@ -186,6 +236,7 @@ package tb_qm_pkg;
       bus.chain_rd_ptr   = lub_ptr_t'($urandom);
       bus.rel_valid      = 1'b0;
       bus.rel            = rel;
+      bus.rel_members    = NUM_RU'($urandom);
       bus.ret_valid      = 1'b0;
       bus.ret_frame      = ret;
       for (int h = 0; h < int'(NUM_HOLDS); h++) bus.hold[h] = holds[h];
@@ -267,18 +318,26 @@ package tb_qm_pkg;
         if (bus.chg_valid[k] != bus.free_valid[k]) fail($sformatf("charge %0d without free", k));
         if (bus.free_valid[k]) check_free(k, bus.free_ptr[k], bus.chg[k]);
       end
-      if (rel_cycle.size() != 0 && rel_cycle[0] < cycle - 4) begin
-        fail($sformatf("cell %0d read and not freed", rel_expect[0]));
-        void'(rel_expect.pop_front());
-        void'(rel_cycle.pop_front());
+      if (due_cycle.size() != 0 && due_cycle[0] < cycle - 6) begin
+        fail($sformatf("cell %0d read and not freed", due_ptr[0]));
+        void'(due_ptr.pop_front());
+        void'(due_cycle.pop_front());
       end
       check_done();
       for (int h = 0; h < int'(NUM_HOLDS); h++) begin
         bit parked;
-        parked = pending[h] || pending_next[h] || side[h].size() != 0;
+        parked = pending[h] || pending_next[h] || side[h].size() != 0 || cside[h].size() != 0;
         if (bus.hold_parked[h] != parked) begin
           fail($sformatf("hold %0d parked %0b, model %0b", h, bus.hold_parked[h], parked));
         end
+      end
+      // slots of recent pops and of walked copies come back a few cycles late
+      if (!bus.walker_idle) walker_busy_at = cycle;
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        while (pop_cycles[p].size() != 0 && pop_cycles[p][0] < cycle - 8) begin
+          void'(pop_cycles[p].pop_front());
+        end
+        if (cycle - walker_busy_at > 16) flushed_slots[p] = 0;
       end
     endfunction
 
@@ -288,21 +347,27 @@ package tb_qm_pkg;
         return;
       end
       if (k == 0) begin
-        if (rel_expect.size() == 0 || rel_expect[0] != ptr) begin
-          fail($sformatf("release path freed %0d, expected the read cell", ptr));
-        end else begin
-          void'(rel_expect.pop_front());
-          void'(rel_cycle.pop_front());
-        end
-        if (state[ptr] != CELL_READ)
+        if (state[ptr] != CELL_READ && state[ptr] != CELL_COUNTED) begin
           fail($sformatf("release path freed %0d in state %s", ptr, state[ptr].name()));
+        end
+        foreach (due_ptr[i]) begin
+          if (due_ptr[i] == ptr) begin
+            due_ptr.delete(i);
+            due_cycle.delete(i);
+            break;
+          end
+        end
       end else if (state[ptr] != CELL_DISCARD) begin
         fail($sformatf("walker freed %0d in state %s", ptr, state[ptr].name()));
       end
       if (chg != charge[ptr]) begin
         fail($sformatf("charge of %0d is %h, recorded %h", ptr, chg, charge[ptr]));
       end
-      stats[k==0?"cells freed after reads" : "cells freed by the walker"]++;
+      if (state[ptr] == CELL_COUNTED) begin
+        stats["cells freed after the last copy"]++;
+      end else begin
+        stats[k==0?"cells freed after reads" : "cells freed by the walker"]++;
+      end
       state[ptr] = CELL_FREE;
       free_list.push_back(ptr);
       held--;
@@ -344,6 +409,17 @@ package tb_qm_pkg;
       return -1;
     endfunction
 
+    function void push_queue(int q, qm_frame f);
+      queues[q].push_back(f);
+      enq_count[q]++;
+    endfunction
+
+    function void push_copies(qm_frame f, int cls);
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        if (f.members[p]) push_queue(p * NUM_PRIOS + cls, f);
+      end
+    endfunction
+
     function void act();
       bit outcome;
       bit busy;
@@ -365,14 +441,24 @@ package tb_qm_pkg;
       disc_next = 1'b0;
       if (enq_next != null) begin
         logic [NUM_HOLDS-1:0] hit;
-        for (int i = 0; i < int'(NUM_HOLDS); i++) hit[i] = enq_next.matched[i] && !released[i];
+        qm_frame f;
+        f = enq_next;
+        for (int i = 0; i < int'(NUM_HOLDS); i++) hit[i] = f.matched[i] && !released[i];
         h = first_hold(hit);
-        if (h >= 0) begin
-          side[h].push_back(enq_next);
+        if (f.mcast) begin
+          // copies of one hold share a class, so a copy of another class is queued at once
+          if (h >= 0 && (cside[h].size() == 0 || ccls[h] == f.cls)) begin
+            if (cside[h].size() == 0) ccls[h] = f.cls;
+            cside[h].push_back(f);
+            stats["multicast frames parked"]++;
+          end else begin
+            push_copies(f, f.cls);
+          end
+        end else if (h >= 0) begin
+          side[h].push_back(f);
           stats["frames parked"]++;
         end else begin
-          queues[enq_next.queue].push_back(enq_next);
-          enq_count[enq_next.queue]++;
+          push_queue(f.queue, f);
         end
         enq_next = null;
       end
@@ -384,10 +470,8 @@ package tb_qm_pkg;
         int q;
         q = int'(holds[h].new_queue) - int'(cfg.queue_base);
         stats["side lists appended"]++;
-        while (side[h].size() != 0) begin
-          queues[q].push_back(side[h].pop_front());
-          enq_count[q]++;
-        end
+        while (cside[h].size() != 0) push_copies(cside[h].pop_front(), ccls[h]);
+        while (side[h].size() != 0) push_queue(q, side[h].pop_front());
         pending[h]  = 1'b0;
         released[h] = 1'b1;
       end
@@ -406,8 +490,8 @@ package tb_qm_pkg;
       if (!holds[h].valid) begin
         if (traffic_on && chance(
                 hold_rate
-            ) && cycle - idle_since[h] > 2 && side[h].size() == 0 && !pending[h] &&
-                !pending_next[h]) begin
+            ) && cycle - idle_since[h] > 2 && side[h].size() == 0 && cside[h].size() == 0 &&
+                !pending[h] && !pending_next[h]) begin
           lub_hold_t hold;
           int port;
           port = int'(cfg.in_base) + $urandom_range(cfg.num_in - 1);
@@ -443,9 +527,14 @@ package tb_qm_pkg;
         end else begin
           same = f.flow_hit && hold.key == {lub_port_t'(f.port), f.flow_id};
         end
-        hit[h] = hold.valid && hold.epoch == f.epoch && same;
+        hit[h] = hold.valid && !epoch_before(f.epoch, hold.epoch) && same;
       end
       return hit;
+    endfunction
+
+    function void expect_free(lub_ptr_t ptr);
+      due_ptr.push_back(ptr);
+      due_cycle.push_back(cycle);
     endfunction
 
     function void release_cell(qm_reader r, lub_budget_e budget);
@@ -453,21 +542,31 @@ package tb_qm_pkg;
       rel.ptr = r.cursor;
       rel.budget = budget;
       rel.acct = r.frame.acct;
-      rel.mcast = 1'b0;
+      rel.mcast = r.frame.mcast;
       rel.last = (r.idx == r.frame.cells.size() - 1);
       bus.rel_valid = 1'b1;
       bus.rel = rel;
+      if (r.frame.mcast) bus.rel_members = r.frame.members;
       if (state[r.cursor] != CELL_LIVE) begin
         fail($sformatf("read of cell %0d in state %s", r.cursor, state[r.cursor].name()));
       end
-      state[r.cursor] = CELL_READ;
-      rel_expect.push_back(r.cursor);
-      rel_cycle.push_back(cycle);
+      if (!r.frame.mcast) begin
+        state[r.cursor] = CELL_READ;
+        expect_free(r.cursor);
+      end else begin
+        remaining[r.cursor]--;
+        if (remaining[r.cursor] == 0) begin
+          state[r.cursor] = CELL_COUNTED;
+          // a cell also counted by the walker is freed when the walker gets to it
+          if (!walked[r.cursor]) expect_free(r.cursor);
+        end
+      end
     endfunction
 
-    // walks each popped frame by chain reads and reports every cell read
+    // walks each popped frame by chain reads and reports every cell read, readers in random order
     function void read_engine();
       qm_reader got;
+      int picks[$];
       got = null;
       if (wait_reader != null) begin
         qm_reader r;
@@ -493,24 +592,29 @@ package tb_qm_pkg;
         got = r;
       end else begin
         foreach (readers[i]) begin
-          if (readers[i].idx == readers[i].frame.cells.size() - 1 && chance(70)) begin
-            release_cell(readers[i], readers[i].frame.desc().last_budget);
-            readers.delete(i);
-            break;
-          end
+          if (readers[i].idx == readers[i].frame.cells.size() - 1) picks.push_back(i);
+        end
+        if (picks.size() != 0 && chance(70)) begin
+          int i;
+          i = picks[$urandom_range(picks.size()-1)];
+          release_cell(readers[i], readers[i].frame.desc().last_budget);
+          readers.delete(i);
         end
       end
       if (chance(80)) begin
+        picks.delete();
         foreach (readers[i]) begin
           qm_reader r;
           r = readers[i];
-          if (r != got && !r.waiting && r.idx < r.frame.cells.size() - 1) begin
-            bus.chain_rd_valid = 1'b1;
-            bus.chain_rd_ptr = r.cursor;
-            r.waiting = 1'b1;
-            wait_reader = r;
-            break;
-          end
+          if (r != got && !r.waiting && r.idx < r.frame.cells.size() - 1) picks.push_back(i);
+        end
+        if (picks.size() != 0) begin
+          qm_reader r;
+          r = readers[picks[$urandom_range(picks.size()-1)]];
+          bus.chain_rd_valid = 1'b1;
+          bus.chain_rd_ptr = r.cursor;
+          r.waiting = 1'b1;
+          wait_reader = r;
         end
       end
     endfunction
@@ -518,19 +622,34 @@ package tb_qm_pkg;
     function void pop();
       int ready[$];
       int q;
+      int limit;
       qm_frame f;
-      if (readers.size() >= 4 || !chance(pop_rate)) return;
-      for (int i = 0; i < int'(cfg.nq); i++) begin
-        if (bus.head_valid[i] && (pop_only < 0 || pop_only == i)) ready.push_back(i);
+      bit ret;
+      limit = cfg.mcast ? 8 : 4;
+      if (force_pop >= 0) begin
+        if (!bus.head_valid[force_pop] || readers.size() >= limit) return;
+        q = force_pop;
+        force_pop = -1;
+        ret = force_return;
+      end else begin
+        if (readers.size() >= limit || !chance(pop_rate)) return;
+        for (int i = 0; i < int'(cfg.nq); i++) begin
+          if (bus.head_valid[i] && (pop_only < 0 || pop_only == i)) ready.push_back(i);
+        end
+        if (ready.size() == 0) return;
+        q   = ready[$urandom_range(ready.size()-1)];
+        ret = chance(ret_rate) && to_return.size() == 0 && cycle - last_return > 16;
       end
-      if (ready.size() == 0) return;
-      q = ready[$urandom_range(ready.size()-1)];
       bus.pop_valid = 1'b1;
       bus.pop_queue = 6'(q);
       f = queues[q].pop_front();
       deq_count[q]++;
-      stats["frames popped"]++;
-      if (chance(ret_rate) && to_return.size() == 0 && cycle - last_return > 16) begin
+      stats[f.mcast?"copies popped" : "frames popped"]++;
+      if (f.mcast) begin
+        slot_used[q/NUM_PRIOS]--;
+        pop_cycles[q/NUM_PRIOS].push_back(cycle);
+      end
+      if (ret) begin
         to_return.push_back(f);
         last_return = cycle;
       end else begin
@@ -553,6 +672,20 @@ package tb_qm_pkg;
       end
     endfunction
 
+    // a copy that is flushed or returned counts as one read of each of its cells
+    function void discard_copy(qm_frame f);
+      foreach (f.cells[i]) begin
+        lub_ptr_t c;
+        c = f.cells[i];
+        if (state[c] != CELL_LIVE || remaining[c] == 0) begin
+          fail($sformatf("copy discard of cell %0d in state %s", c, state[c].name()));
+        end
+        walked[c] = 1'b1;
+        remaining[c]--;
+        if (remaining[c] == 0) state[c] = CELL_COUNTED;
+      end
+    endfunction
+
     function void flush();
       if (!flush_active && chance(flush_rate)) begin
         flush_active = 1'b1;
@@ -564,9 +697,18 @@ package tb_qm_pkg;
       if (bus.flush_ready) begin
         stats["flushes"]++;
         while (queues[flush_queue].size() != 0) begin
-          discard(queues[flush_queue].pop_front());
+          qm_frame f;
+          f = queues[flush_queue].pop_front();
+          if (f.mcast) begin
+            discard_copy(f);
+            slot_used[flush_queue/NUM_PRIOS]--;
+            flushed_slots[flush_queue/NUM_PRIOS]++;
+            stats["copies flushed"]++;
+          end else begin
+            discard(f);
+            stats["frames flushed"]++;
+          end
           deq_count[flush_queue]++;
-          stats["frames flushed"]++;
         end
         flush_active = 1'b0;
         flush_cycle  = cycle;
@@ -577,10 +719,15 @@ package tb_qm_pkg;
       qm_frame f;
       if (to_return.size() == 0 || !chance(50)) return;
       f = to_return.pop_front();
-      stats["frames returned"]++;
       bus.ret_valid = 1'b1;
       bus.ret_frame = '{first: f.cells[0], desc: f.desc()};
-      discard(f);
+      if (f.mcast) begin
+        discard_copy(f);
+        stats["copies returned"]++;
+      end else begin
+        discard(f);
+        stats["frames returned"]++;
+      end
     endfunction
 
     function void ingress();
@@ -591,13 +738,20 @@ package tb_qm_pkg;
       for (int i = 0; i < int'(cfg.num_in); i++) begin
         int p;
         p = int'(cfg.in_base) + i;
-        if (building[p] != null || (traffic_on && (start_limit < 0 || started < start_limit))) begin
+        if (building[p] != null || (traffic_on && (start_limit < 0 || started < start_limit))
+            || (script.size() != 0 && script[0].port == p)) begin
           ports.push_back(p);
         end
       end
       if (ports.size() == 0) return;
       port = ports[$urandom_range(ports.size()-1)];
-      if (building[port] == null) building[port] = new_frame(port);
+      if (building[port] == null) begin
+        if (script.size() != 0 && script[0].port == port) begin
+          building[port] = script.pop_front();
+        end else begin
+          building[port] = new_frame(port);
+        end
+      end
       f = building[port];
       if (f.abort_at == f.cells.size() || free_list.size() == 0) begin
         send_abort(f);
@@ -606,10 +760,19 @@ package tb_qm_pkg;
       end
     endfunction
 
-    function qm_frame new_frame(int port);
+    // copy slots a port may still give to a new frame, counted high
+    function int slots_taken(int p);
+      int total;
+      total = slot_used[p] + pop_cycles[p].size() + flushed_slots[p];
+      foreach (building[i]) begin
+        if (building[i] != null && building[i].mcast && building[i].admitted[p]) total++;
+      end
+      return total;
+    endfunction
+
+    function qm_frame make_frame(int port);
       qm_frame f;
       f = new();
-      started++;
       f.port = port;
       f.queue = rand_queue();
       f.planned = fixed_cells > 0 ? fixed_cells : $urandom_range(max_cells, 1);
@@ -621,6 +784,29 @@ package tb_qm_pkg;
       f.flow_id = FLOW_ID_W'($urandom_range(3));
       f.flow_hit = 1'($urandom);
       f.len = FRAME_LEN_W'(f.planned * CELL_BYTES - $urandom_range(CELL_BYTES - 1));
+      f.mcast = 1'b0;
+      f.admitted = '0;
+      f.members = '0;
+      f.cls = rand_cls();
+      return f;
+    endfunction
+
+    // a multicast frame takes members of a random count among ports with copy slots to spare
+    function qm_frame new_frame(int port);
+      qm_frame f;
+      f = make_frame(port);
+      started++;
+      if (cfg.mcast && chance(mcast_rate)) begin
+        int room [$];
+        int want;
+        for (int p = 0; p < int'(NUM_RU); p++) begin
+          if (slots_taken(p) < int'(cfg.copy_slots)) room.push_back(p);
+        end
+        room.shuffle();
+        want = $urandom_range(NUM_RU, 1);
+        for (int i = 0; i < want && i < room.size(); i++) f.admitted[room[i]] = 1'b1;
+        f.mcast = (f.admitted != '0);
+      end
       return f;
     endfunction
 
@@ -650,6 +836,38 @@ package tb_qm_pkg;
       building[f.port] = null;
     endfunction
 
+    // members without a free copy slot get no copy; without exact counts the ingress avoids them
+    function void end_multicast(qm_frame f, ref done_t done);
+      logic [NUM_RU-1:0] linked;
+      string key;
+      linked = f.admitted;
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        if (linked[p] && exact_slots && slot_used[p] >= int'(cfg.copy_slots)) begin
+          linked[p] = 1'b0;
+          stats["copies without a slot"]++;
+        end
+        if (linked[p]) slot_used[p]++;
+      end
+      f.members  = linked;
+      done.queue = f.acct.queue;
+      done.drop  = (linked == '0);
+      if (linked == '0) begin
+        discard(f);
+        disc_next = 1'b1;
+        stats["multicast frames without a copy"]++;
+        return;
+      end
+      foreach (f.cells[i]) begin
+        remaining[f.cells[i]] = f.copies();
+        walked[f.cells[i]] = 1'b0;
+      end
+      f.matched = hold_match(f);
+      enq_next  = f;
+      stats["multicast frames"]++;
+      key = $sformatf("multicast frames with %0d copies", f.copies());
+      stats[key]++;
+    endfunction
+
     function void send_cell(qm_frame f);
       lub_cell_ev_t ev;
       int pick;
@@ -676,12 +894,17 @@ package tb_qm_pkg;
         ev.hdr.frame_len = f.len;
         ev.hdr.ts = f.ts;
       end
-      ev.res.dest.kind = DEST_UNICAST;
-      ev.res.dest.dest = lub_queue_t'(cfg.queue_base + f.queue);
+      ev.res.dest.kind = f.mcast ? DEST_MCAST : DEST_UNICAST;
+      if (f.mcast) begin
+        ev.res.dest.dest = lub_queue_t'($urandom_range(NUM_MC_GROUPS - 1));
+      end else begin
+        ev.res.dest.dest = lub_queue_t'(cfg.queue_base + f.queue);
+      end
+      ev.res.dest.cls = PRIO_W'(f.cls);
       ev.res.flow_hit = f.flow_hit;
       ev.charge.budget = budget;
       ev.charge.acct = f.acct;
-      ev.members = '0;
+      ev.members = f.admitted;
       bus.ev_valid = 1'b1;
       bus.ev = ev;
       state[ptr] = CELL_LIVE;
@@ -697,11 +920,15 @@ package tb_qm_pkg;
         done.drop = 1'b0;
         done.lossless = f.acct.lossless;
         done.len = f.len;
-        done_expect.push_back(done);
-        f.matched = hold_match(f);
-        enq_next = f;
         building[f.port] = null;
-        stats["frames enqueued"]++;
+        if (f.mcast) begin
+          end_multicast(f, done);
+        end else begin
+          f.matched = hold_match(f);
+          enq_next  = f;
+          stats["frames enqueued"]++;
+        end
+        done_expect.push_back(done);
       end
     endfunction
 
@@ -722,10 +949,13 @@ package tb_qm_pkg;
         if (queues[q].size() != 0) return 1'b0;
       end
       for (int h = 0; h < int'(NUM_HOLDS); h++) begin
-        if (holds[h].valid || pending[h] || pending_next[h] || side[h].size() != 0) return 1'b0;
+        if (holds[h].valid || pending[h] || pending_next[h] || side[h].size() != 0
+            || cside[h].size() != 0) begin
+          return 1'b0;
+        end
       end
       return enq_next == null && readers.size() == 0 && to_return.size() == 0 && !flush_active
-          && held == 0 && bus.walker_idle;
+          && script.size() == 0 && held == 0 && bus.cells_held == '0 && bus.walker_idle;
     endfunction
 
     // stop new frames and empty everything, by pops and flushes
@@ -800,21 +1030,28 @@ package tb_qm_pkg;
       fixed_cells = 0;
     endtask
 
+    // directed cases of a build, after the random traffic
+    virtual task directed();
+    endtask
+
     task run();
       reset();
       $display("reset done at cycle %0d", cycle);
       traffic_on = 1'b1;
       hold_rate  = 10;
+      mcast_rate = cfg.mcast ? 40 : 0;
       set_rates(70, 15, 40, 2, 10, cfg.cells > 1024 ? 12 : 6);
       repeat (cfg.cycles / 2) step();
       set_rates(90, 5, 20, 1, 5, cfg.cells > 1024 ? 72 : 8);
       repeat (cfg.cycles / 2) step();
       drain(2);
       $display("random traffic done at cycle %0d", cycle);
+      mcast_rate = 0;
       pop_rate_check();
       drain(0);
       walker_rate_check();
       drain(0);
+      directed();
       final_checks();
       foreach (stats[name]) $display("%s: %0d", name, stats[name]);
       if (errors == 0) begin
@@ -831,6 +1068,9 @@ package tb_qm_pkg;
       if (bus.cells_held != '0) fail("cells held at the end");
       if (done_expect.size() != 0) fail("frame outcomes missing at the end");
       if (!bus.walker_idle) fail("walker busy at the end");
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        if (slot_used[p] != 0) fail($sformatf("port %0d holds %0d copy slots", p, slot_used[p]));
+      end
     endfunction
   endclass
 
