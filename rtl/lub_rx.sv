@@ -42,6 +42,7 @@ module lub_rx
   localparam int unsigned LEN_W = FRAME_LEN_W + 1;
   localparam int unsigned ETYPE_PLAIN = 12;
   localparam int unsigned ETYPE_TAGGED = 16;
+  localparam int unsigned BYTE_IDX_W = $clog2(CELL_BYTES);
 
   typedef enum logic [1:0] {
     RX_RESYNC_WAIT = 2'd0,
@@ -110,23 +111,25 @@ module lub_rx
   logic [15:0] inner_type;
   logic [7:0] id_high;
   logic [7:0] id_low;
-  logic [7:0] id_pos;
+  logic [BYTE_IDX_W-1:0] id_pos;
   logic id_present;
 
-  function automatic logic [7:0] byte_at(logic [CELL_W-1:0] data, logic [7:0] pos);
+  // the identifier ends by byte 82, so a byte index of the first cell is enough
+  function automatic logic [7:0] byte_at(logic [CELL_W-1:0] data, logic [BYTE_IDX_W-1:0] pos);
     return data[8*pos+:8];
   endfunction
 
-  assign outer_type = {byte_at(cell_data, 8'd12), byte_at(cell_data, 8'd13)};
+  assign outer_type = {byte_at(cell_data, BYTE_IDX_W'(12)), byte_at(cell_data, BYTE_IDX_W'(13))};
   assign vlan_tag = (outer_type == VLAN_TPID);
   assign inner_type = vlan_tag ? {byte_at(
-      cell_data, 8'd16
+      cell_data, BYTE_IDX_W'(16)
   ), byte_at(
-      cell_data, 8'd17
+      cell_data, BYTE_IDX_W'(17)
   )} : outer_type;
-  assign id_pos = (vlan_tag ? 8'(ETYPE_TAGGED) : 8'(ETYPE_PLAIN)) + 8'd2 + 8'(port_cfg_i.flow_offset);
+  assign id_pos = (vlan_tag ? BYTE_IDX_W'(ETYPE_TAGGED) : BYTE_IDX_W'(ETYPE_PLAIN)) + BYTE_IDX_W'(2)
+      + BYTE_IDX_W'(port_cfg_i.flow_offset);
   assign id_high = byte_at(cell_data, id_pos);
-  assign id_low = byte_at(cell_data, id_pos + 8'd1);
+  assign id_low = byte_at(cell_data, id_pos + 1'b1);
   assign id_present = (len_next >= LEN_W'(id_pos) + LEN_W'(2));
 
   // frame state
@@ -206,7 +209,7 @@ module lub_rx
 
           if (close_cell && first_cell_q) begin
             vlan_d = vlan_tag;
-            pcp_d = vlan_tag ? byte_at(cell_data, 8'd14) [7:5] : port_cfg_i.default_prio;
+            pcp_d = vlan_tag ? byte_at(cell_data, BYTE_IDX_W'(14)) [7:5] : port_cfg_i.default_prio;
             flow_valid_d = (inner_type == flow_ethertype_i) && id_present;
             flow_id_d = {id_high, id_low};
           end
