@@ -1,0 +1,4 @@
+-F lub.f
+-GMCAST_EN=0
+-GSHAPER_EN=0
+-GHIST_EN=0
