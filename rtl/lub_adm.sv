@@ -89,9 +89,11 @@ module lub_adm
   lub_cnt_t [NUM_QUEUES-1:0] qmin_carve;
   logic [NUM_QUEUES-1:0] qmin_ready;
   logic [NUM_QUEUES-1:0][POOL_W-1:0] queue_pool;
+  logic [NUM_QUEUES-1:0][POOL_W-1:0] qmin_pool;
   lub_cnt_t [NUM_RGROUPS-1:0] resv_target;
   lub_cnt_t [NUM_RGROUPS-1:0] resv_carve;
   logic [NUM_RGROUPS-1:0] resv_ready;
+  logic [NUM_RGROUPS-1:0][POOL_W-1:0] resv_pool;
   lub_cnt_t [NUM_PP-1:0] hr_target;
   lub_cnt_t [NUM_PP-1:0] hr_carve;
   logic [NUM_POOLS-1:0][FREE_W-1:0] pool_free;
@@ -356,6 +358,79 @@ module lub_adm
       .count_o    (charged_cells_o)
   );
 
+  // pool occupancy, a cycle after the budgets; minimums and reservations count in
+  // their carve pool, which moves only when nothing is charged to them
+  logic [NUM_DIRS-1:0] inc_qmin_q;
+  logic [NUM_DIRS-1:0] inc_resv_q;
+  logic [NUM_DIRS-1:0] inc_shared_q;
+  logic [NUM_DIRS-1:0][QUEUE_W-1:0] inc_queue_q;
+  logic [NUM_DIRS-1:0][RGROUP_W-1:0] inc_group_q;
+  logic [NUM_DIRS-1:0][POOL_W-1:0] inc_pool_q;
+  logic [NUM_DIRS-1:0] used_inc;
+  logic [NUM_DIRS-1:0][POOL_W-1:0] used_inc_pool;
+  logic [NUM_REL-1:0] used_dec_d;
+  logic [NUM_REL-1:0][POOL_W-1:0] used_dec_pool_d;
+  logic [NUM_REL-1:0] used_dec_q;
+  logic [NUM_REL-1:0][POOL_W-1:0] used_dec_pool_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_qmin_q      <= '0;
+      inc_resv_q      <= '0;
+      inc_shared_q    <= '0;
+      inc_queue_q     <= '0;
+      inc_group_q     <= '0;
+      inc_pool_q      <= '0;
+      used_dec_q      <= '0;
+      used_dec_pool_q <= '0;
+    end else begin
+      inc_qmin_q      <= inc_qmin;
+      inc_resv_q      <= inc_resv;
+      inc_shared_q    <= inc_shared;
+      inc_queue_q     <= inc_queue;
+      inc_group_q     <= inc_group;
+      inc_pool_q      <= inc_pool;
+      used_dec_q      <= used_dec_d;
+      used_dec_pool_q <= used_dec_pool_d;
+    end
+  end
+
+  // releases take their pool while the budgets still hold them
+  always_comb begin
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      used_inc[d] = inc_qmin_q[d] || inc_resv_q[d] || inc_shared_q[d];
+      if (inc_qmin_q[d]) begin
+        used_inc_pool[d] = qmin_pool[inc_queue_q[d]];
+      end else if (inc_resv_q[d]) begin
+        used_inc_pool[d] = resv_pool[inc_group_q[d]];
+      end else begin
+        used_inc_pool[d] = inc_pool_q[d];
+      end
+    end
+    for (int r = 0; r < int'(NUM_REL); r++) begin
+      used_dec_d[r] = dec_qmin[r] || dec_resv[r] || dec_shared[r];
+      if (dec_qmin[r]) begin
+        used_dec_pool_d[r] = qmin_pool[dec_queue[r]];
+      end else if (dec_resv[r]) begin
+        used_dec_pool_d[r] = resv_pool[dec_group[r]];
+      end else begin
+        used_dec_pool_d[r] = dec_pool[r];
+      end
+    end
+  end
+
+  lub_adm_count #(
+      .N(NUM_POOLS)
+  ) u_pool_used (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(used_inc),
+      .inc_idx_i  (used_inc_pool),
+      .dec_valid_i(used_dec_q),
+      .dec_idx_i  (used_dec_pool_q),
+      .count_o    (pool_used_o)
+  );
+
   // partition
   lub_adm_carve u_carve (
       .clk_i              (clk_i),
@@ -370,9 +445,11 @@ module lub_adm
       .qmin_carve_o       (qmin_carve),
       .qmin_ready_o       (qmin_ready),
       .queue_pool_o       (queue_pool),
+      .qmin_carve_pool_o  (qmin_pool),
       .resv_target_o      (resv_target),
       .resv_carve_o       (resv_carve),
       .resv_ready_o       (resv_ready),
+      .resv_carve_pool_o  (resv_pool),
       .hr_target_o        (hr_target),
       .hr_carve_o         (hr_carve),
       .pool_free_o        (pool_free),
@@ -419,7 +496,6 @@ module lub_adm
 
   assign lossless_drop_o = drop_pending_q != '0;
 
-  assign pool_used_o = pool_shared;
   assign pp_cells_o = pp_cells;
   assign pp_headroom_o = pp_headroom;
 
@@ -457,6 +533,25 @@ module lub_adm
   for (genvar p = 0; p < NUM_PP; p++) begin : g_pp_check
     `LUB_ASSERT(LosslessWithinReservation, 32'(pp_cells[p]) <= reserved_total + 32'(hr_carve[p]))
     `LUB_ASSERT(HeadroomIsLossless, pp_headroom[p] <= pp_cells[p])
+  end
+
+  // pool occupancy against a recount of the budgets a cycle earlier
+  logic [NUM_POOLS-1:0][31:0] pool_recount;
+
+  always_comb begin
+    for (int k = 0; k < int'(NUM_POOLS); k++) begin
+      pool_recount[k] = 32'(pool_shared[k]);
+    end
+    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+      pool_recount[qmin_pool[q]] += 32'(qmin_used[q]);
+    end
+    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+      pool_recount[resv_pool[g]] += 32'(resv_used[g]);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_POOLS; k++) begin : g_pool_check
+    `LUB_ASSERT(PoolUsedExact, 32'(pool_used_o[k]) == $past(pool_recount[k]))
   end
 
   `LUB_ASSERT(QueuesMatchBudgets, queue_total == budget_total)

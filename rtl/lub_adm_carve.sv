@@ -20,9 +20,11 @@ module lub_adm_carve
     output lub_cnt_t       [ NUM_QUEUES-1:0]             qmin_carve_o,
     output logic           [ NUM_QUEUES-1:0]             qmin_ready_o,
     output logic           [ NUM_QUEUES-1:0][POOL_W-1:0] queue_pool_o,
+    output logic           [ NUM_QUEUES-1:0][POOL_W-1:0] qmin_carve_pool_o,
     output lub_cnt_t       [NUM_RGROUPS-1:0]             resv_target_o,
     output lub_cnt_t       [NUM_RGROUPS-1:0]             resv_carve_o,
     output logic           [NUM_RGROUPS-1:0]             resv_ready_o,
+    output logic           [NUM_RGROUPS-1:0][POOL_W-1:0] resv_carve_pool_o,
     output lub_cnt_t       [     NUM_PP-1:0]             hr_target_o,
     output lub_cnt_t       [     NUM_PP-1:0]             hr_carve_o,
     output logic           [  NUM_POOLS-1:0][FREE_W-1:0] pool_free_o,
@@ -445,20 +447,28 @@ module lub_adm_carve
   assign qmin_target_o = qmin_target_q;
   assign qmin_carve_o = qmin_carve_q;
   assign queue_pool_o = qpool_target_q;
+  assign qmin_carve_pool_o = qpool_carve_q;
   assign resv_target_o = resv_target_q;
   assign resv_carve_o = resv_carve_q;
+  assign resv_carve_pool_o = rpool_carve_q;
   assign hr_target_o = hr_target_q;
   assign hr_carve_o = hr_carve_q;
   assign pool_free_o = pool_free;
   assign carve_sum_o = carve_sum_q;
 
-  // invariants of the carves
+  // invariants of the carves, which change pool only with nothing charged
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
     `LUB_ASSERT(MinimumWithinCarve, qmin_used_i[q] <= qmin_carve_q[q])
+    `LUB_ASSERT(
+        MinimumMovesEmpty,
+        !$stable(qpool_carve_q[q]) |-> (qmin_used_i[q] == '0) && ($past(qmin_used_i[q]) == '0))
   end
 
   for (genvar g = 0; g < NUM_RGROUPS; g++) begin : g_group_check
     `LUB_ASSERT(ReservationWithinCarve, resv_used_i[g] <= resv_carve_q[g])
+    `LUB_ASSERT(
+        ReservationMovesEmpty,
+        !$stable(rpool_carve_q[g]) |-> (resv_used_i[g] == '0) && ($past(resv_used_i[g]) == '0))
   end
 
   for (genvar p = 0; p < NUM_PP; p++) begin : g_headroom_check

@@ -75,6 +75,9 @@ package adm_tb_pkg;
     int queue_cells[NUM_QUEUES];
     int resv_used[NUM_RGROUPS];
     int pool_shared[NUM_POOLS];
+    // pool holding the cells of each minimum and reservation, kept until they are all back
+    int qmin_held_pool[NUM_QUEUES];
+    int resv_held_pool[NUM_RGROUPS];
     int pp_cells[NUM_PP];
     int pp_headroom[NUM_PP];
     int headroom_used;
@@ -165,8 +168,18 @@ package adm_tb_pkg;
       queue_cells[q] += step;
       charged += step;
       unique case (charge.budget)
-        BUDGET_QMIN: qmin_used[q] += step;
-        BUDGET_RESV: resv_used[charge.acct.rgroup] += step;
+        BUDGET_QMIN: begin
+          if (qmin_used[q] == 0) begin
+            qmin_held_pool[q] = queue_pool[q];
+          end
+          qmin_used[q] += step;
+        end
+        BUDGET_RESV: begin
+          if (resv_used[charge.acct.rgroup] == 0) begin
+            resv_held_pool[charge.acct.rgroup] = resv_pool[charge.acct.rgroup];
+          end
+          resv_used[charge.acct.rgroup] += step;
+        end
         BUDGET_SHARED: begin
           shared_used[q] += step;
           pool_shared[charge.acct.pool] += step;
@@ -181,6 +194,32 @@ package adm_tb_pkg;
         pp_cells[pp] += step;
       end
       update_xoff();
+    endfunction
+
+    // cells of one budget kind charged to a pool
+    function int pool_part(int pool, lub_budget_e budget);
+      int used;
+      used = 0;
+      if (budget == BUDGET_SHARED) begin
+        used = pool_shared[pool];
+      end
+      for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+        if (budget == BUDGET_QMIN && qmin_held_pool[q] == pool) begin
+          used += qmin_used[q];
+        end
+      end
+      for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+        if (budget == BUDGET_RESV && resv_held_pool[g] == pool) begin
+          used += resv_used[g];
+        end
+      end
+      return used;
+    endfunction
+
+    // minimums, reservations and shared space, headroom apart
+    function int pool_used(int pool);
+      return pool_part(pool, BUDGET_QMIN) + pool_part(pool, BUDGET_RESV) +
+          pool_part(pool, BUDGET_SHARED);
     endfunction
 
     function void update_xoff();
@@ -660,13 +699,9 @@ package adm_tb_pkg;
         end
       end
       for (int k = 0; k < int'(NUM_POOLS); k++) begin
-        if (int'(vif.pool_used[k]) != model.pool_shared[k]) begin
+        if (int'(vif.pool_used[k]) != model.pool_used(k)) begin
           fail($sformatf(
-               "%s: pool %0d uses %0d, expected %0d",
-               phase,
-               k,
-               vif.pool_used[k],
-               model.pool_shared[k]
+               "%s: pool %0d uses %0d, expected %0d", phase, k, vif.pool_used[k], model.pool_used(k)
                ));
         end
       end

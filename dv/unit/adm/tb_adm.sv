@@ -243,6 +243,62 @@ module tb_adm;
     env.release_all();
   endtask
 
+  // minimum, reservation and shared cells in pools 0 and 1, headroom in none
+  task automatic pool_usage();
+    lub_partition_t part;
+    part = base_partition();
+    part.queue_pool[67] = 2'd1;
+    part.queue_pool[15] = 2'd1;
+    part.resv[3] = CNT_W'(10);
+    part.resv_pool[3] = 2'd0;
+    env.load(part);
+    env.wait_carved("pool usage partition");
+    env.add(1, 10, env.dest(DEST_UNICAST, 67, 3));
+    env.add(2, 7, env.dest(DEST_UNICAST, 66, 0));
+    env.add(4, 9, env.dest(DEST_UNICAST, 79, 7, 1));
+    env.add(8, 18, env.dest(DEST_UNICAST, 15, 7, 3));
+    env.add(9, 5, env.dest(DEST_UNICAST, 6, 2));
+    env.settle("pool usage");
+    env.check_status("pool usage");
+    for (int k = 0; k < 2; k++) begin
+      for (int b = int'(BUDGET_QMIN); b <= int'(BUDGET_SHARED); b++) begin
+        if (env.model.pool_part(k, lub_budget_e'(b)) == 0) begin
+          env.fail($sformatf("pool usage: nothing of budget %0d in pool %0d", b, k));
+        end
+      end
+    end
+    if (env.model.headroom_used == 0) begin
+      env.fail("pool usage: no cell in headroom");
+    end
+
+    // a charged minimum and reservation keep their cells in the old pool
+    part.queue_pool[67] = 2'd0;
+    part.resv_pool[3]   = 2'd1;
+    env.load(part);
+    env.steps(4 * int'(NUM_QUEUES + NUM_RGROUPS + NUM_PP + NUM_POOLS + 1));
+    if (!vif.queue_min_pending[67] || !vif.resv_pending[3]) begin
+      env.fail("pool usage: a charged carve left its pool");
+    end
+    env.check_status("pool move held");
+    env.release_all();
+    env.wait_carved("pool move");
+    env.check_status("pool move released");
+
+    // new cells follow the moved carves
+    env.add(1, 6, env.dest(DEST_UNICAST, 67, 3));
+    env.add(8, 6, env.dest(DEST_UNICAST, 15, 7, 3));
+    env.settle("pool moved");
+    env.check_status("pool moved");
+    if (env.model.qmin_used[67] == 0 || env.model.qmin_held_pool[67] != 0) begin
+      env.fail("pool usage: moved minimum not charged in its new pool");
+    end
+    if (env.model.resv_used[3] == 0 || env.model.resv_held_pool[3] != 1) begin
+      env.fail("pool usage: moved reservation not charged in its new pool");
+    end
+    env.release_all();
+    env.check_status("pool usage release");
+  endtask
+
   initial begin
     env = new(vif);
     set_config(env.model);
@@ -268,6 +324,7 @@ module tb_adm;
     xoff_hysteresis();
     shrink_minimum();
     shared_contention();
+    pool_usage();
 
     env.settle("end");
     env.check_status("end");
