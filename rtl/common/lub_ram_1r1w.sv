@@ -28,7 +28,7 @@ module lub_ram_1r1w #(
   // read-during-write of one address returns the old word
   always_ff @(posedge clk_i) begin
     if (rd_en_i) begin
-      rd_data_q <= mem_q[rd_addr_i];
+      rd_data_q <= (32'(rd_addr_i) < DEPTH) ? mem_q[rd_addr_i] : '0;
     end
   end
 

@@ -23,7 +23,7 @@ module lub_ram_sp #(
       if (wr_i) begin
         mem_q[addr_i] <= wr_data_i;
       end else begin
-        rd_data_q <= mem_q[addr_i];
+        rd_data_q <= (32'(addr_i) < DEPTH) ? mem_q[addr_i] : '0;
       end
     end
   end
