@@ -7,9 +7,10 @@ module lub_sched
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // queue heads of this port
+    // queues of this port
     input  logic           [NUM_PRIOS-1:0]                  head_valid_i,
     input  logic           [NUM_PRIOS-1:0][FRAME_LEN_W-1:0] head_len_i,
+    input  logic           [NUM_PRIOS-1:0][           15:0] queue_frames_i,
     // eligibility
     input  logic           [NUM_PRIOS-1:0]                  pause_i,
     input  logic           [NUM_PRIOS-1:0]                  queue_enable_i,
@@ -34,16 +35,19 @@ module lub_sched
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
   logic     [NUM_PRIOS-1:0] strict_cfg;
+  logic     [NUM_PRIOS-1:0] backlogged;
   logic     [NUM_PRIOS-1:0] shaper_ok;
   logic     [NUM_PRIOS-1:0] eligible;
   logic     [NUM_PRIOS-1:0] strict_req;
   logic     [NUM_PRIOS-1:0] drr_cand;
   logic     [NUM_PRIOS-1:0] positive;
+  logic     [NUM_PRIOS-1:0] drr_credit;
   logic     [NUM_PRIOS-1:0] drr_req;
   logic     [NUM_PRIOS-1:0] drr_upper;
   logic     [NUM_PRIOS-1:0] drr_pick;
   logic     [   PRIO_W-1:0] strict_idx;
   logic     [   PRIO_W-1:0] drr_idx;
+  logic                     strict_wait;
   logic                     strict_any;
   logic                     drr_any;
   logic                     take;
@@ -57,18 +61,19 @@ module lub_sched
     return vec & (~vec + 1'b1);
   endfunction
 
-  // eligibility
+  // eligibility on frames held, since a head is briefly invalid after a pop
   always_comb begin
     for (int q = 0; q < NUM_PRIOS; q++) begin
       strict_cfg[q] = queue_cfg_i[q].strict;
+      backlogged[q] = (queue_frames_i[q] != '0) || head_valid_i[q];
       positive[q]   = !deficit_q[q][DEFICIT_W-1] && (deficit_q[q] != '0);
     end
   end
 
-  assign eligible = head_valid_i & ~pause_i & queue_enable_i & {NUM_PRIOS{port_enable_i}} & shaper_ok;
+  assign eligible = backlogged & ~pause_i & queue_enable_i & {NUM_PRIOS{port_enable_i}} & shaper_ok;
   assign strict_req = eligible & strict_cfg;
   assign drr_cand = eligible & ~strict_cfg;
-  assign drr_req = drr_cand & positive;
+  assign drr_credit = drr_cand & positive;
 
   // strict priority, highest first
   always_comb begin
@@ -80,9 +85,14 @@ module lub_sched
     end
   end
 
+  // a strict queue without its head holds the port for that cycle
+  assign strict_wait = (strict_req != '0);
+  assign strict_any = strict_wait && head_valid_i[strict_idx];
+  assign drr_req = drr_credit & head_valid_i & {NUM_PRIOS{!strict_wait}};
+
   // deficit round robin, the last served queue first while its deficit lasts
   assign drr_upper = drr_req & ~((NUM_PRIOS'(1) << rr_q) - 1'b1);
-  assign drr_pick  = (drr_upper != '0) ? lowest(drr_upper) : lowest(drr_req);
+  assign drr_pick = (drr_upper != '0) ? lowest(drr_upper) : lowest(drr_req);
 
   always_comb begin
     drr_idx = '0;
@@ -94,21 +104,22 @@ module lub_sched
   end
 
   // selection
-  assign strict_any = (strict_req != '0);
   assign drr_any = (drr_req != '0);
   assign sel_valid_o = strict_any || (drr_any && lookahead_ok_i);
-  assign sel_strict_o = strict_any;
-  assign sel_prio_o = strict_any ? strict_idx : drr_idx;
+  assign sel_strict_o = strict_wait;
+  assign sel_prio_o = strict_wait ? strict_idx : drr_idx;
 
   assign take = sel_valid_o && sel_ready_i;
-  assign take_drr = take && !strict_any;
-  assign refill = (drr_cand != '0) && !drr_any;
+  assign take_drr = take && !strict_wait;
+  assign refill = (drr_cand != '0) && (drr_credit == '0);
 
-  // deficits
+  // deficits; an idle or strict queue keeps none
   always_comb begin
     for (int q = 0; q < NUM_PRIOS; q++) begin
       deficit_d[q] = deficit_q[q];
-      if (take_drr && (drr_idx == PRIO_W'(q))) begin
+      if (!backlogged[q] || strict_cfg[q]) begin
+        deficit_d[q] = '0;
+      end else if (take_drr && (drr_idx == PRIO_W'(q))) begin
         deficit_d[q] = deficit_q[q] - deficit_t'({1'b0, head_len_i[q]});
       end else if (refill && !positive[q]) begin
         deficit_d[q] = deficit_q[q] + deficit_t'({1'b0, queue_cfg_i[q].quantum});
@@ -190,12 +201,16 @@ module lub_sched
   `LUB_ASSERT(StrictIsHighest, sel_valid_o && sel_strict_o |-> (strict_req >> sel_prio_o) == 1)
   `LUB_ASSERT(LowerClassGated,
               sel_valid_o && !sel_strict_o |-> lookahead_ok_i && positive[sel_prio_o])
+  `LUB_ASSERT(NoSlipBehindStrict, sel_valid_o && !sel_strict_o |-> (strict_req == '0))
+  `LUB_ASSERT(StrictWaitsForHead, strict_wait && !head_valid_i[strict_idx] |-> !sel_valid_o)
+  `LUB_ASSERT(RefillOnlyWhenSpent, refill |-> !take_drr)
   `LUB_ASSERT_KNOWN(SelectionKnown, {sel_valid_o, sel_prio_o, sel_strict_o})
 
   for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_bound
     `LUB_ASSERT(DeficitBounded,
                 (deficit_q[q] <= deficit_t'(2 ** QUANTUM_W - 1))
                                 && (deficit_q[q] > -deficit_t'(2 ** FRAME_LEN_W)))
+    `LUB_ASSERT(IdleQueueNoDeficit, !backlogged[q] |=> (deficit_q[q] == '0))
   end
 
 endmodule

@@ -13,6 +13,7 @@ module tb_sched
 
     bit head_valid[NUM_PRIOS];
     int head_len[NUM_PRIOS];
+    int frames[NUM_PRIOS];
     bit pause[NUM_PRIOS];
     bit queue_enable[NUM_PRIOS];
     bit port_enable;
@@ -32,6 +33,7 @@ module tb_sched
     bit port_charge;
     longint port_cost;
 
+    bit backlogged[NUM_PRIOS];
     bit eligible[NUM_PRIOS];
     int strict_idx;
     int drr_idx;
@@ -55,9 +57,11 @@ module tb_sched
       port_cost   = 0;
     endfunction
 
+    // a queue holding frames takes part even while its head is not valid
     function void predict();
       foreach (eligible[q]) begin
-        eligible[q] = head_valid[q] && !pause[q] && queue_enable[q] && port_enable;
+        backlogged[q] = frames[q] != 0 || head_valid[q];
+        eligible[q]   = backlogged[q] && !pause[q] && queue_enable[q] && port_enable;
         if (shaper_en && (queue_tokens[q] < 0 || port_tokens < 0)) eligible[q] = 0;
       end
       strict_idx = -1;
@@ -67,16 +71,17 @@ module tb_sched
           break;
         end
       end
+      // nothing else while the top strict queue waits for its head
       drr_idx = -1;
-      for (int k = 0; k < NUM_PRIOS; k++) begin
+      for (int k = 0; k < NUM_PRIOS && strict_idx < 0; k++) begin
         int q = (last_served + k) % NUM_PRIOS;
-        if (eligible[q] && !strict[q] && deficit[q] > 0) begin
+        if (eligible[q] && !strict[q] && deficit[q] > 0 && head_valid[q]) begin
           drr_idx = q;
           break;
         end
       end
       is_strict = (strict_idx >= 0);
-      valid = is_strict || (drr_idx >= 0 && lookahead);
+      valid = is_strict ? head_valid[strict_idx] : (drr_idx >= 0 && lookahead);
       prio = is_strict ? strict_idx : drr_idx;
     endfunction
 
@@ -89,15 +94,26 @@ module tb_sched
       return filled;
     endfunction
 
+    // refills for backlogged queues only; idle and strict queues keep no deficit
     function void update(bit take);
       bit candidates = 0;
-      foreach (eligible[q]) if (eligible[q] && !strict[q]) candidates = 1;
-      if (take && !is_strict) begin
-        deficit[prio] -= head_len[prio];
-        last_served = prio;
-      end else if (candidates && drr_idx < 0) begin
-        foreach (deficit[q]) if (deficit[q] <= 0) deficit[q] += quantum[q];
+      bit credit = 0;
+      foreach (eligible[q]) begin
+        if (eligible[q] && !strict[q]) begin
+          candidates = 1;
+          if (deficit[q] > 0) credit = 1;
+        end
       end
+      foreach (deficit[q]) begin
+        if (!backlogged[q] || strict[q]) begin
+          deficit[q] = 0;
+        end else if (take && !is_strict && prio == q) begin
+          deficit[q] -= head_len[q];
+        end else if (candidates && !credit && deficit[q] <= 0) begin
+          deficit[q] += quantum[q];
+        end
+      end
+      if (take && !is_strict) last_served = prio;
       if (shaper_en) begin
         foreach (queue_tokens[q]) begin
           queue_tokens[q] = bucket(
@@ -119,6 +135,7 @@ module tb_sched
   logic                                            rst_n;
   logic           [NUM_PRIOS-1:0]                  head_valid;
   logic           [NUM_PRIOS-1:0][FRAME_LEN_W-1:0] head_len;
+  logic           [NUM_PRIOS-1:0][           15:0] queue_frames;
   logic           [NUM_PRIOS-1:0]                  pause;
   logic           [NUM_PRIOS-1:0]                  queue_enable;
   logic                                            port_enable;
@@ -137,6 +154,7 @@ module tb_sched
       .rst_ni        (rst_n),
       .head_valid_i  (head_valid),
       .head_len_i    (head_len),
+      .queue_frames_i(queue_frames),
       .pause_i       (pause),
       .queue_enable_i(queue_enable),
       .port_enable_i (port_enable),
@@ -151,15 +169,19 @@ module tb_sched
 
   sched_model model;
 
-  // traffic settings of the running phase
+  // traffic settings of the running phase; a backlog of -1 never runs out
   int backlog[NUM_PRIOS];
+  int gap[NUM_PRIOS];
   int min_len;
   int max_len;
   int ready_percent;
   int lookahead_percent;
   int pause_percent;
   int empty_percent;
+  int gap_max;
+  int arrival_rate;
   bit check_strict;
+  int taken_prios[$];
 
   // measurements
   longint served_bytes[NUM_PRIOS];
@@ -188,6 +210,7 @@ module tb_sched
     foreach (model.head_valid[q]) begin
       model.head_valid[q] = head_valid[q];
       model.head_len[q] = int'(head_len[q]);
+      model.frames[q] = int'(queue_frames[q]);
       model.pause[q] = pause[q];
       model.queue_enable[q] = queue_enable[q];
       model.strict[q] = queue_cfg[q].strict;
@@ -224,16 +247,27 @@ module tb_sched
       errors++;
       $error("cycle %0d: paused priority %0d selected", cycles, sel_prio);
     end
+    // the highest backlogged strict queue or nothing, also while its head is briefly invalid
     if (check_strict) begin
       strict_top = -1;
       for (int q = 0; q < NUM_PRIOS; q++) begin
-        if (head_valid[q] && !pause[q] && queue_enable[q] && port_enable && queue_cfg[q].strict) begin
+        if ((queue_frames[q] != 0 || head_valid[q]) && !pause[q] && queue_enable[q] && port_enable
+            && queue_cfg[q].strict) begin
           strict_top = q;
         end
       end
-      if (strict_top >= 0 && !(sel_valid && sel_strict && sel_prio == PRIO_W'(strict_top))) begin
+      if (strict_top >= 0 && sel_valid && !(sel_strict && sel_prio == PRIO_W'(strict_top))) begin
         errors++;
-        $error("cycle %0d: strict priority %0d not selected first", cycles, strict_top);
+        if (errors <= 10) begin
+          $error("cycle %0d: priority %0d selected while strict priority %0d is backlogged",
+                 cycles, sel_prio, strict_top);
+        end
+      end
+      if (strict_top >= 0 && head_valid[strict_top] && !sel_valid) begin
+        errors++;
+        if (errors <= 10) begin
+          $error("cycle %0d: strict priority %0d not selected", cycles, strict_top);
+        end
       end
     end
 
@@ -245,18 +279,31 @@ module tb_sched
     cycles++;
     if (take) begin
       selections++;
+      taken_prios.push_back(int'(sel_prio));
       served_bytes[sel_prio] += longint'(head_len[sel_prio]);
       wire_bytes[sel_prio] += longint'(head_len[sel_prio]) + longint'(port_cfg.wire_overhead);
       if (backlog[sel_prio] > 0) backlog[sel_prio]--;
     end
     #1;
 
-    // queue heads and controls for the next cycle
+    // heads, frame counts and controls for the next cycle; a head lags a pop by up to gap_max
     for (int q = 0; q < NUM_PRIOS; q++) begin
       if (take && sel_prio == PRIO_W'(q)) begin
         head_len[q] = FRAME_LEN_W'(draw_len());
+        gap[q] = $urandom_range(gap_max);
+      end else if (gap[q] > 0) begin
+        gap[q]--;
       end
-      head_valid[q] = (backlog[q] != 0) && ($urandom_range(99) >= empty_percent);
+      if (backlog[q] >= 0 && backlog[q] < 60000 && $urandom_range(999) < arrival_rate) begin
+        if (backlog[q] == 0) gap[q] = $urandom_range(gap_max);
+        backlog[q]++;
+      end
+      if (backlog[q] < 0) begin
+        queue_frames[q] = 16'($urandom_range(65535, 1));
+      end else begin
+        queue_frames[q] = 16'(backlog[q]);
+      end
+      head_valid[q] = (backlog[q] != 0) && (gap[q] == 0) && ($urandom_range(99) >= empty_percent);
       if ($urandom_range(999) < pause_percent) begin
         pause[q] = ~pause[q];
       end
@@ -271,8 +318,10 @@ module tb_sched
     end
     cycles = 0;
     selections = 0;
+    taken_prios.delete();
   endtask
 
+  // every queue backlogged for good, heads present unless dropped at random
   function automatic void set_traffic(int min_bytes, int max_bytes, int ready, int lookahead,
                                       int pause_rate, int empty);
     min_len = min_bytes;
@@ -281,11 +330,21 @@ module tb_sched
     lookahead_percent = lookahead;
     pause_percent = pause_rate;
     empty_percent = empty;
+    gap_max = 0;
+    arrival_rate = 0;
     foreach (backlog[q]) begin
       backlog[q]  = -1;
+      gap[q]      = 0;
       head_len[q] = FRAME_LEN_W'(draw_len());
     end
     pause = '0;
+  endfunction
+
+  // head gaps after pops, finite backlogs and arrivals
+  function automatic void set_backlog(int depth, int gaps, int arrivals);
+    gap_max = gaps;
+    arrival_rate = arrivals;
+    foreach (backlog[q]) backlog[q] = depth;
   endfunction
 
   function automatic void check_share(string what, int q, real measured, real expected);
@@ -298,10 +357,66 @@ module tb_sched
     end
   endfunction
 
+  // byte shares against the quanta
+  function automatic void check_byte_shares(string what, int quanta[NUM_PRIOS]);
+    longint total = 0;
+    longint quantum_sum = 0;
+    foreach (quanta[q]) begin
+      total += served_bytes[q];
+      quantum_sum += quanta[q];
+    end
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      check_share(what, q, real'(served_bytes[q]) / real'(total),
+                  real'(quanta[q]) / real'(quantum_sum));
+    end
+  endfunction
+
+  // preloaded behind pause, then released: higher strict queues first, round robin last
+  task automatic strict_order_round(int round);
+    int counts[NUM_PRIOS];
+    int expected[$];
+    int wrong;
+    string order;
+
+    set_traffic(64, 1518, $urandom_range(100, 50), $urandom_range(100, 50), 0, $urandom_range(40));
+    set_backlog(0, $urandom_range(3), 0);
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      counts[q]  = queue_cfg[q].strict ? $urandom_range(8, 1) : 0;
+      backlog[q] = queue_cfg[q].strict ? counts[q] : ((q < 4) ? -1 : 0);
+    end
+    pause = '1;
+    clear_counts();
+    repeat (50) step();
+    if (selections != 0) begin
+      errors++;
+      $error("order round %0d: %0d selections while every priority was paused", round, selections);
+    end
+
+    pause = '0;
+    clear_counts();
+    repeat (400) step();
+    for (int q = NUM_PRIOS - 1; q >= 0; q--) begin
+      repeat (counts[q]) expected.push_back(q);
+    end
+    wrong = 0;
+    order = "";
+    foreach (expected[i]) begin
+      if (i >= taken_prios.size()) begin
+        wrong++;
+      end else begin
+        if (taken_prios[i] != expected[i]) wrong++;
+        order = {order, $sformatf(" %0d", taken_prios[i])};
+      end
+    end
+    if (wrong != 0 || taken_prios.size() <= expected.size()) begin
+      errors++;
+      $error("order round %0d: strict frames out of order:%s", round, order);
+    end
+  endtask
+
   initial begin
     int quanta[NUM_PRIOS];
     longint total;
-    longint quantum_sum;
 
     quanta = '{1500, 3000, 4500, 6000, 2000, 2500, 9000, 1024};
 
@@ -315,6 +430,7 @@ module tb_sched
     queue_enable = '1;
     head_valid = '0;
     head_len = '0;
+    queue_frames = '0;
     pause = '0;
     port_cfg = port_cfg_reset();
     for (int q = 0; q < NUM_PRIOS; q++) begin
@@ -331,19 +447,31 @@ module tb_sched
       queue_cfg[q].quantum = QUANTUM_W'($urandom_range(4000, 64));
     end
     set_traffic(64, 9216, 70, 60, 20, 30);
+    set_backlog(-1, 2, 0);
     check_strict = 1'b1;
     clear_counts();
-    for (int i = 0; i < 4000; i++) begin
+    for (int i = 0; i < 8000; i++) begin
       if (i % 500 == 0) begin
         queue_enable = NUM_PRIOS'($urandom) | 8'h81;
         port_enable  = (i % 1500 != 1000);
       end
+      // queues that run empty and fill again
+      if (i == 4000) set_backlog(2, 2, 40);
       step();
     end
     $display("strict phase: %0d selections in %0d cycles", selections, cycles);
-    check_strict = 1'b0;
     queue_enable = '1;
     port_enable  = 1'b1;
+
+    // strict order after a paused preload
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_cfg[q].strict  = (q >= 5);
+      queue_cfg[q].quantum = QUANTUM_W'(quanta[q]);
+    end
+    for (int r = 0; r < 30; r++) begin
+      strict_order_round(r);
+    end
+    check_strict = 1'b0;
 
     // deficit round robin shares against the quanta
     for (int q = 0; q < NUM_PRIOS; q++) begin
@@ -354,22 +482,29 @@ module tb_sched
     repeat (200) step();
     clear_counts();
     repeat (25000) step();
-    total = 0;
-    quantum_sum = 0;
-    foreach (quanta[q]) begin
-      total += served_bytes[q];
-      quantum_sum += quanta[q];
-    end
-    for (int q = 0; q < NUM_PRIOS; q++) begin
-      check_share("byte share", q, real'(served_bytes[q]) / real'(total),
-                  real'(quanta[q]) / real'(quantum_sum));
-    end
+    check_byte_shares("byte share", quanta);
+
+    // the same shares with head gaps
+    set_traffic(64, 2000, 85, 90, 0, 30);
+    set_backlog(-1, 2, 0);
+    repeat (200) step();
+    clear_counts();
+    repeat (25000) step();
+    check_byte_shares("byte share with head gaps", quanta);
 
     // paused priorities under deficit round robin
     set_traffic(64, 1518, 80, 80, 60, 10);
+    set_backlog(-1, 2, 0);
     clear_counts();
     repeat (3000) step();
     $display("pause phase: %0d selections in %0d cycles", selections, cycles);
+
+    // queues that run empty and fill again under deficit round robin
+    set_traffic(64, 1518, 90, 90, 20, 10);
+    set_backlog(1, 2, 25);
+    clear_counts();
+    repeat (6000) step();
+    $display("idle phase: %0d selections in %0d cycles", selections, cycles);
 
     if (SHAPER_EN) begin
       // queue shapers, one of them on a strict queue
