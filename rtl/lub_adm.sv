@@ -400,7 +400,7 @@ module lub_adm
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
       used_inc[d] = inc_qmin_q[d] || inc_resv_q[d] || inc_shared_q[d];
       if (inc_qmin_q[d]) begin
-        used_inc_pool[d] = qmin_pool[inc_queue_q[d]];
+        used_inc_pool[d] = (32'(inc_queue_q[d]) < NUM_QUEUES) ? qmin_pool[inc_queue_q[d]] : '0;
       end else if (inc_resv_q[d]) begin
         used_inc_pool[d] = resv_pool[inc_group_q[d]];
       end else begin
@@ -410,7 +410,7 @@ module lub_adm
     for (int r = 0; r < int'(NUM_REL); r++) begin
       used_dec_d[r] = dec_qmin[r] || dec_resv[r] || dec_shared[r];
       if (dec_qmin[r]) begin
-        used_dec_pool_d[r] = qmin_pool[dec_queue[r]];
+        used_dec_pool_d[r] = (32'(dec_queue[r]) < NUM_QUEUES) ? qmin_pool[dec_queue[r]] : '0;
       end else if (dec_resv[r]) begin
         used_dec_pool_d[r] = resv_pool[dec_group[r]];
       end else begin
