@@ -100,6 +100,7 @@ module lub_cls_stage
   lub_port_t req_port;
   logic [PRIO_W-1:0] req_pcp;
   logic arg_error;
+  logic dest_error;
   logic busy_refused;
   logic log_hit;
   logic [STAGE_LOG_W-1:0] log_hit_idx;
@@ -144,12 +145,22 @@ module lub_cls_stage
   assign log_full = (log_count_q == (STAGE_LOG_W + 1)'(STAGE_LOG));
 
   // argument check
+  // a queue past 79, a group past 63 or an unknown kind is refused
+  always_comb begin
+    unique case (req_q.dest.kind)
+      DEST_UNICAST: dest_error = (32'(req_q.dest.dest) >= NUM_QUEUES);
+      DEST_MCAST: dest_error = (32'(req_q.dest.dest) >= NUM_MC_GROUPS);
+      DEST_DROP: dest_error = 1'b0;
+      default: dest_error = 1'b1;
+    endcase
+  end
+
   always_comb begin
     unique case (req_q.cmd)
-      STAGE_CMD_FLOW: arg_error = (32'(req_port) >= NUM_PORTS);
+      STAGE_CMD_FLOW: arg_error = (32'(req_port) >= NUM_PORTS) || (!req_q.remove && dest_error);
       STAGE_CMD_PCP: begin
         arg_error = (32'(req_port) >= NUM_PORTS) || (req_q.key[PRIO_W+:PCP_KEY_W] != '0)
-            || req_q.remove;
+            || req_q.remove || dest_error;
       end
       STAGE_CMD_ABORT: arg_error = 1'b0;
       default: arg_error = 1'b1;

@@ -25,10 +25,21 @@ package tb_cls_pkg;
     return dest;
   endfunction
 
+  // queues run to 79 and groups to 63
+  function automatic bit dest_out_of_range(lub_dest_t dest);
+    case (dest.kind)
+      DEST_UNICAST: return int'(dest.dest) >= NUM_QUEUES;
+      DEST_MCAST: return int'(dest.dest) >= NUM_MC_GROUPS;
+      DEST_DROP: return 1'b0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   function automatic lub_dest_t random_dest();
     lub_dest_t dest;
     dest.kind = lub_dest_kind_e'($urandom_range(2));
-    dest.dest = 7'($urandom_range(NUM_QUEUES - 1));
+    dest.dest = (dest.kind == DEST_MCAST) ? 7'($urandom_range(NUM_MC_GROUPS - 1)) :
+        7'($urandom_range(NUM_QUEUES - 1));
     dest.cls = 3'($urandom);
     dest.rgroup = 4'($urandom);
     return dest;
@@ -112,9 +123,17 @@ package tb_cls_pkg;
       port = req.key[19:16];
       if (refused) return STAGE_ERR_BUSY;
       case (req.cmd)
-        STAGE_CMD_FLOW: if (int'(port) >= NUM_PORTS) return STAGE_ERR_ARG;
+        STAGE_CMD_FLOW: begin
+          if (int'(port) >= NUM_PORTS || (!req.remove && dest_out_of_range(req.dest))) begin
+            return STAGE_ERR_ARG;
+          end
+        end
         STAGE_CMD_PCP: begin
-          if (int'(port) >= NUM_PORTS || req.key[15:3] != 0 || req.remove) return STAGE_ERR_ARG;
+          if (int'(port) >= NUM_PORTS || req.key[15:3] != 0 || req.remove || dest_out_of_range(
+                  req.dest
+              )) begin
+            return STAGE_ERR_ARG;
+          end
         end
         STAGE_CMD_ABORT: begin
           abort(shadow);
