@@ -81,6 +81,7 @@ module lub_csr
     input  logic            [    NUM_DIRS-1:0]                  done_valid_i,
     input  lub_port_t       [    NUM_DIRS-1:0]                  done_port_i,
     input  lub_queue_t      [    NUM_DIRS-1:0]                  done_queue_i,
+    input  logic            [    NUM_DIRS-1:0]                  done_queue_valid_i,
     input  logic            [    NUM_DIRS-1:0]                  done_drop_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // lossless drops are counted from the admission pulse
@@ -288,26 +289,27 @@ module lub_csr
 
   // counters
   lub_csr_counters u_counters (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_done_o (counters_init_done),
-      .rx_eof_i    (rx_eof_i),
-      .rx_status_i (rx_status_i),
-      .rx_len_i    (rx_len_i),
-      .done_valid_i(done_valid_i),
-      .done_port_i (done_port_i),
-      .done_queue_i(done_queue_i),
-      .done_drop_i (done_drop_i),
-      .done_len_i  (done_len_i),
-      .txf_valid_i (txf_valid_i),
-      .txf_len_i   (txf_len_i),
-      .enq_frames_i(enq_frames_i),
-      .deq_frames_i(deq_frames_i),
-      .req_valid_i (cnt_req_valid),
-      .req_bank_i  (cnt_req_bank),
-      .req_entry_i (cnt_req_entry),
-      .rsp_valid_o (cnt_rsp_valid),
-      .rsp_data_o  (cnt_rsp_data)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (counters_init_done),
+      .rx_eof_i          (rx_eof_i),
+      .rx_status_i       (rx_status_i),
+      .rx_len_i          (rx_len_i),
+      .done_valid_i      (done_valid_i),
+      .done_port_i       (done_port_i),
+      .done_queue_i      (done_queue_i),
+      .done_queue_valid_i(done_queue_valid_i),
+      .done_drop_i       (done_drop_i),
+      .done_len_i        (done_len_i),
+      .txf_valid_i       (txf_valid_i),
+      .txf_len_i         (txf_len_i),
+      .enq_frames_i      (enq_frames_i),
+      .deq_frames_i      (deq_frames_i),
+      .req_valid_i       (cnt_req_valid),
+      .req_bank_i        (cnt_req_bank),
+      .req_entry_i       (cnt_req_entry),
+      .rsp_valid_o       (cnt_rsp_valid),
+      .rsp_data_o        (cnt_rsp_data)
   );
 
   if (HIST_EN) begin : g_hist

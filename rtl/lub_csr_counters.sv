@@ -14,6 +14,7 @@ module lub_csr_counters
     input  logic           [  NUM_DIRS-1:0]                  done_valid_i,
     input  lub_port_t      [  NUM_DIRS-1:0]                  done_port_i,
     input  lub_queue_t     [  NUM_DIRS-1:0]                  done_queue_i,
+    input  logic           [  NUM_DIRS-1:0]                  done_queue_valid_i,
     input  logic           [  NUM_DIRS-1:0]                  done_drop_i,
     input  logic           [  NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len_i,
     input  logic           [ NUM_PORTS-1:0]                  txf_valid_i,
@@ -53,6 +54,7 @@ module lub_csr_counters
   lub_port_t [NUM_DIRS-1:0] done_port_q;
   lub_queue_t [NUM_DIRS-1:0] done_queue_q;
   logic [NUM_DIRS-1:0] done_drop_q;
+  logic [NUM_DIRS-1:0] done_queue_valid_q;
   logic [NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len_q;
   logic [NUM_PORTS-1:0] txf_valid_q;
   logic [NUM_PORTS-1:0][FRAME_LEN_W-1:0] txf_len_q;
@@ -66,6 +68,7 @@ module lub_csr_counters
       done_port_q <= '0;
       done_queue_q <= '0;
       done_drop_q <= '0;
+      done_queue_valid_q <= '0;
       done_len_q <= '0;
       txf_valid_q <= '0;
       txf_len_q <= '0;
@@ -79,6 +82,7 @@ module lub_csr_counters
       done_port_q <= done_port_i;
       done_queue_q <= done_queue_i;
       done_drop_q <= done_drop_i;
+      done_queue_valid_q <= done_queue_valid_i;
       done_len_q <= done_len_i;
       txf_valid_q <= txf_valid_i;
       txf_len_q <= txf_len_i;
@@ -109,7 +113,7 @@ module lub_csr_counters
       queue_drop_inc[q] = '0;
       queue_byte_inc[q] = '0;
       for (int d = 0; d < int'(NUM_DIRS); d++) begin
-        if (done_valid_q[d] && done_queue_q[d] == lub_queue_t'(q)) begin
+        if (done_valid_q[d] && done_queue_valid_q[d] && done_queue_q[d] == lub_queue_t'(q)) begin
           if (done_drop_q[d]) begin
             queue_drop_inc[q] += FRAME_INC_W'(1);
           end else begin

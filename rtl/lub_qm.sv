@@ -58,6 +58,7 @@ module lub_qm
     output lub_port_t                            done_port_o,
     output lub_epoch_t                           done_epoch_o,
     output lub_queue_t                           done_queue_o,
+    output logic                                 done_queue_valid_o,
     output logic                                 done_drop_o,
     output logic                                 done_lossless_o,
     output logic         [FRAME_LEN_W-1:0]       done_len_o,
@@ -314,6 +315,7 @@ module lub_qm
   lub_frame_t                 out_frame_q;
   lub_port_t                  out_port_q;
   lub_queue_t                 out_dest_q;
+  logic                       out_dest_valid_q;
   logic       [   NUM_RU-1:0] out_members_q;
   logic       [   PRIO_W-1:0] out_cls_q;
 
@@ -348,20 +350,23 @@ module lub_qm
       out_frame_q.desc  <= desc_new;
       out_port_q        <= ev_i.hdr.port;
       out_dest_q        <= mcast_end ? assembly_next.acct.queue : ev_i.res.dest.dest;
+      out_dest_valid_q  <= mcast_end || (ev_i.res.dest.kind == DEST_UNICAST);
       out_match_q       <= hold_match;
       out_members_q     <= linked;
       out_cls_q         <= ev_i.res.dest.cls;
     end
   end
 
-  assign done_valid_o    = (outcome_q != OUTCOME_NONE);
-  assign done_port_o     = out_port_q;
-  assign done_epoch_o    = out_frame_q.desc.epoch;
-  assign done_queue_o    = out_dest_q;
-  assign done_drop_o     = (outcome_q != OUTCOME_ENQUEUE) && (outcome_q != OUTCOME_COPY);
-  assign link_free       = (outcome_q == OUTCOME_NONE) || (outcome_q == OUTCOME_DROP);
-  assign done_lossless_o = out_frame_q.desc.acct.lossless;
-  assign done_len_o      = out_frame_q.desc.len;
+  assign done_valid_o       = (outcome_q != OUTCOME_NONE);
+  assign done_port_o        = out_port_q;
+  assign done_epoch_o       = out_frame_q.desc.epoch;
+  assign done_queue_o       = out_dest_q;
+  // a frame dropped on its way to a group names no queue
+  assign done_queue_valid_o = out_dest_valid_q;
+  assign done_drop_o        = (outcome_q != OUTCOME_ENQUEUE) && (outcome_q != OUTCOME_COPY);
+  assign link_free          = (outcome_q == OUTCOME_NONE) || (outcome_q == OUTCOME_DROP);
+  assign done_lossless_o    = out_frame_q.desc.acct.lossless;
+  assign done_len_o         = out_frame_q.desc.len;
 
   logic                 release_hold;
   logic [   HOLD_W-1:0] release_idx;

@@ -220,6 +220,7 @@ module tb_csr;
       .done_valid_i         (done_valid),
       .done_port_i          (done_port),
       .done_queue_i         (done_queue),
+      .done_queue_valid_i   ({NUM_DIRS{1'b1}}),
       .done_drop_i          (done_drop),
       .done_lossless_i      ('0),
       .done_len_i           (done_len),

@@ -72,6 +72,7 @@ module tb_qm
       .done_port_o     (bus.done_port),
       .done_epoch_o    (bus.done_epoch),
       .done_queue_o    (bus.done_queue),
+      .done_queue_valid_o(),
       .done_drop_o     (bus.done_drop),
       .done_lossless_o (bus.done_lossless),
       .done_len_o      (bus.done_len),
