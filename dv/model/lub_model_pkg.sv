@@ -1,0 +1,1088 @@
+package lub_model_pkg;
+
+  localparam int NumPorts = 10;
+  localparam int NumRu = 8;
+  localparam int NumQueues = 80;
+  localparam int NumPrios = 8;
+  localparam int NumGroups = 16;
+  localparam int NumPools = 4;
+  localparam int NumPortPrios = 80;
+  localparam int NumMcGroups = 64;
+  localparam int NumCells = 16384;
+  localparam int CellBytes = 128;
+  localparam int MinFrame = 64;
+  localparam int MaxFrame = 9216;
+  localparam int LogDepth = 32;
+  localparam int CamDepth = 16;
+  localparam int Ways = 4;
+  localparam int MaxHolds = 16;
+  localparam int ResidenceBase = 40;
+  localparam int WireOverhead = 20;
+
+  typedef enum int {
+    KIND_UNICAST   = 0,
+    KIND_MULTICAST = 1,
+    KIND_DROP      = 2
+  } kind_e;
+
+  typedef enum int {
+    FRAME_OK,
+    FRAME_TKEEP,
+    FRAME_TUSER,
+    FRAME_RUNT,
+    FRAME_OVERSIZE,
+    FRAME_RESYNC
+  } frame_status_e;
+
+  typedef enum int {
+    DROP_NONE,
+    DROP_BAD,
+    DROP_ENTRY,
+    DROP_DIRECTION,
+    DROP_QUEUE_DISABLED,
+    DROP_PORT_DISABLED,
+    DROP_NO_MEMBER,
+    DROP_ADMISSION
+  } drop_e;
+
+  typedef enum int {
+    VERDICT_ADMIT,
+    VERDICT_MAYBE,
+    VERDICT_DROP
+  } verdict_e;
+
+  typedef enum int {
+    BUDGET_MIN,
+    BUDGET_RESV,
+    BUDGET_SHARED,
+    BUDGET_HEADROOM
+  } budget_e;
+
+  typedef enum int {
+    STAGE_OK       = 0,
+    STAGE_FULL     = 1,
+    STAGE_LOG_FULL = 2,
+    STAGE_BUSY     = 3,
+    STAGE_ARG      = 4,
+    STAGE_ABSENT   = 5
+  } stage_error_e;
+
+  typedef enum int {
+    COMMIT_OK           = 0,
+    COMMIT_BUSY         = 1,
+    COMMIT_UNNAMED_PORT = 2,
+    COMMIT_OVERCOMMIT   = 3,
+    COMMIT_REMAP_FULL   = 4,
+    COMMIT_HOLD_PENDING = 5,
+    COMMIT_STAGING      = 7
+  } commit_error_e;
+
+  // register offsets
+  localparam bit [15:0] RegId = 16'h0000;
+  localparam bit [15:0] RegVersion = 16'h0004;
+  localparam bit [15:0] RegBuild = 16'h0008;
+  localparam bit [15:0] RegStatus = 16'h000C;
+  localparam bit [15:0] RegFreeCells = 16'h0010;
+  localparam bit [15:0] RegChargedCells = 16'h0014;
+  localparam bit [15:0] RegCycle = 16'h0018;
+  localparam bit [15:0] RegIrqStatus = 16'h0020;
+  localparam bit [15:0] RegIrqEnable = 16'h0024;
+  localparam bit [15:0] RegFlowEthertype = 16'h0030;
+  localparam bit [15:0] RegLosslessClasses = 16'h0034;
+  localparam bit [15:0] RegHistBinWidth = 16'h0038;
+  localparam bit [15:0] RegStageKey = 16'h0100;
+  localparam bit [15:0] RegStageDest = 16'h0104;
+  localparam bit [15:0] RegStageCmd = 16'h0108;
+  localparam bit [15:0] RegStageStatus = 16'h010C;
+  localparam bit [15:0] RegCommit = 16'h0110;
+  localparam bit [15:0] RegCommitStatus = 16'h0114;
+  localparam bit [15:0] RegEpoch = 16'h0118;
+  localparam bit [15:0] RegAppliedEpoch = 16'h011C;
+  localparam bit [15:0] RegPortEnable = 16'h0120;
+  localparam bit [15:0] RegQueueEnable0 = 16'h0124;
+  localparam bit [15:0] RegCrossTime = 16'h0140;
+  localparam bit [15:0] RegPoolSize = 16'h0200;
+  localparam bit [15:0] RegHeadroomRegion = 16'h0210;
+  localparam bit [15:0] RegResv = 16'h0240;
+  localparam bit [15:0] RegPoolUsed = 16'h0280;
+  localparam bit [15:0] RegHeadroomUsed = 16'h0290;
+  localparam bit [15:0] RegPartPending = 16'h0294;
+  localparam bit [15:0] RegResvPending = 16'h0298;
+  localparam bit [15:0] RegQminPending = 16'h02A0;
+  localparam bit [15:0] RegPoolWatermark = 16'h02C0;
+  localparam bit [15:0] RegMcGroup = 16'h0300;
+  localparam bit [15:0] RegPortBase = 16'h1000;
+  localparam bit [15:0] RegQueueBase = 16'h2000;
+  localparam bit [15:0] RegPortPrioBase = 16'h4000;
+  localparam bit [15:0] RegHistBase = 16'h5000;
+
+  // port block
+  localparam bit [5:0] PortCfg = 6'h00;
+  localparam bit [5:0] PortShaperRate = 6'h04;
+  localparam bit [5:0] PortShaperBurst = 6'h08;
+  localparam bit [5:0] PortXoff = 6'h0C;
+  localparam bit [5:0] PortRxFrames = 6'h10;
+  localparam bit [5:0] PortRxBytes = 6'h18;
+  localparam bit [5:0] PortRxErrors = 6'h20;
+  localparam bit [5:0] PortRxDrops = 6'h28;
+  localparam bit [5:0] PortTxFrames = 6'h30;
+  localparam bit [5:0] PortTxBytes = 6'h38;
+
+  // queue block
+  localparam bit [5:0] QueueCfg = 6'h00;
+  localparam bit [5:0] QueueQuantum = 6'h04;
+  localparam bit [5:0] QueueShaperRate = 6'h08;
+  localparam bit [5:0] QueueShaperBurst = 6'h0C;
+  localparam bit [5:0] QueueMin = 6'h10;
+  localparam bit [5:0] QueueDepth = 6'h14;
+  localparam bit [5:0] QueueFrames = 6'h18;
+  localparam bit [5:0] QueueWatermark = 6'h1C;
+  localparam bit [5:0] QueueEnqFrames = 6'h20;
+  localparam bit [5:0] QueueDeqFrames = 6'h28;
+  localparam bit [5:0] QueueDropFrames = 6'h30;
+  localparam bit [5:0] QueueEnqBytes = 6'h38;
+
+  // port-priority block
+  localparam bit [3:0] PpHeadroom = 4'h0;
+  localparam bit [3:0] PpThresh = 4'h4;
+  localparam bit [3:0] PpCells = 4'h8;
+
+  function automatic bit [15:0] port_reg(int port, bit [5:0] offset);
+    return RegPortBase + 16'(port * 'h40) + 16'(offset);
+  endfunction
+
+  function automatic bit [15:0] queue_reg(int queue, bit [5:0] offset);
+    return RegQueueBase + 16'(queue * 'h40) + 16'(offset);
+  endfunction
+
+  function automatic bit [15:0] pp_reg(int index, bit [3:0] offset);
+    return RegPortPrioBase + 16'(index * 'h10) + 16'(offset);
+  endfunction
+
+  function automatic bit is_ru(int port);
+    return port < NumRu;
+  endfunction
+
+  // wire time in units of 1/125 cycle per byte: 16 for 25G, 4 for 100G
+  function automatic int port_time(int port, int length);
+    int scale;
+    scale = is_ru(port) ? 16 : 4;
+    return ((length + WireOverhead) * scale + 124) / 125;
+  endfunction
+
+  function automatic int cells_of(int length);
+    return (length + CellBytes - 1) / CellBytes;
+  endfunction
+
+  function automatic bit [7:0] bucket_of(bit [19:0] key);
+    return key[7:0] ^ key[15:8] ^ {key[19:16], key[19:16]};
+  endfunction
+
+  function automatic bit epoch_at_or_past(bit [15:0] value, bit [15:0] target);
+    bit [15:0] difference;
+    difference = value - target;
+    return difference[15] == 1'b0;
+  endfunction
+
+  typedef struct {
+    kind_e kind;
+    int dest;
+    int cls;
+    int group;
+  } entry_t;
+
+  class lub_bank;
+    entry_t flows[int];
+    bit in_cam[int];
+    int bucket_used[256];
+    int cam_used;
+    entry_t pcp[NumPorts][NumPrios];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      flows.delete();
+      in_cam.delete();
+      foreach (bucket_used[b]) bucket_used[b] = 0;
+      cam_used = 0;
+      foreach (pcp[p, c]) begin
+        pcp[p][c].kind  = KIND_DROP;
+        pcp[p][c].dest  = 0;
+        pcp[p][c].cls   = c;
+        pcp[p][c].group = 0;
+      end
+    endfunction
+
+    function lub_bank copy();
+      lub_bank other;
+      other = new();
+      other.flows = flows;
+      other.in_cam = in_cam;
+      other.bucket_used = bucket_used;
+      other.cam_used = cam_used;
+      other.pcp = pcp;
+      return other;
+    endfunction
+  endclass
+
+  // staged registers, one set per epoch bank plus the shadow
+  class lub_staged;
+    bit [9:0] port_enable;
+    bit queue_enable[NumQueues];
+    int pool_size[NumPools];
+    int headroom_region;
+    int resv[NumGroups];
+    int resv_pool[NumGroups];
+    int queue_min[NumQueues];
+    int queue_pool[NumQueues];
+    int pp_headroom[NumPortPrios];
+    bit [7:0] mc_group[NumMcGroups];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      port_enable = 10'h3FF;
+      foreach (queue_enable[q]) queue_enable[q] = 1'b1;
+      foreach (pool_size[k]) pool_size[k] = (k == 0) ? NumCells : 0;
+      headroom_region = 0;
+      foreach (resv[g]) begin
+        resv[g] = 0;
+        resv_pool[g] = 0;
+      end
+      foreach (queue_min[q]) begin
+        queue_min[q]  = 0;
+        queue_pool[q] = 0;
+      end
+      foreach (pp_headroom[i]) pp_headroom[i] = 0;
+      foreach (mc_group[g]) mc_group[g] = '0;
+    endfunction
+
+    function lub_staged copy();
+      lub_staged other;
+      other = new();
+      other.port_enable = port_enable;
+      other.queue_enable = queue_enable;
+      other.pool_size = pool_size;
+      other.headroom_region = headroom_region;
+      other.resv = resv;
+      other.resv_pool = resv_pool;
+      other.queue_min = queue_min;
+      other.queue_pool = queue_pool;
+      other.pp_headroom = pp_headroom;
+      other.mc_group = mc_group;
+      return other;
+    endfunction
+  endclass
+
+  // one classification of a frame under one epoch
+  class lub_outcome;
+    int epoch;
+    drop_e drop;
+    bit flow_hit;
+    bit [19:0] key;
+    entry_t entry;
+    int queues[$];
+    int charge_queue;
+    bit lossless;
+  endclass
+
+  class lub_model_frame;
+    int id;
+    int port;
+    int arrival;
+    int length;
+    frame_status_e status;
+    bit has_vlan;
+    int pcp;
+    bit flow_valid;
+    int flow_id;
+    longint first_cycle;
+    longint last_cycle;
+    lub_outcome outcomes[$];
+    verdict_e verdict;
+    drop_e drop;
+    int cells;
+    budget_e charges[$];
+    bit charged;
+    bit released;
+    int copies_left;
+    int delivered_copies;
+    bit flushed[int];
+    bit sent_queues[int];
+    int reset_era;
+  endclass
+
+  class lub_model;
+    bit mcast_en;
+    bit shaper_en;
+    bit hist_en;
+
+    // direct registers
+    bit [15:0] flow_ethertype;
+    bit [7:0] lossless_classes;
+    bit [15:0] hist_bin_width;
+    bit [3:0] irq_enable;
+    int flow_offset[NumPorts];
+    int default_prio[NumPorts];
+    int wire_overhead[NumPorts];
+    int port_shaper_rate[NumPorts];
+    int port_shaper_burst[NumPorts];
+    bit strict[NumQueues];
+    int alpha[NumQueues];
+    int quantum[NumQueues];
+    int queue_shaper_rate[NumQueues];
+    int queue_shaper_burst[NumQueues];
+    int xoff_thresh[NumPortPrios];
+    int xon_thresh[NumPortPrios];
+    bit [31:0] stage_key;
+    bit [31:0] stage_dest;
+
+    // tables and epochs
+    lub_bank bank[2];
+    lub_staged regs[2];
+    lub_staged shadow;
+    int epoch;
+    bit commit_pending;
+    bit commit_window;
+    int log_keys[$];
+    int reset_era;
+
+    // accounting
+    int queue_min_used[NumQueues];
+    int queue_shared_used[NumQueues];
+    int queue_cells[NumQueues];
+    int group_used[NumGroups];
+    int pool_shared_used[NumPools];
+    int pp_cells[NumPortPrios];
+    int pp_headroom_used[NumPortPrios];
+    bit pp_xoff[NumPortPrios];
+    int admission_slack;
+
+    // frames
+    lub_model_frame frames[int];
+    int next_arrival[NumPorts];
+
+    function new(bit mcast_en = 1, bit shaper_en = 1, bit hist_en = 1);
+      this.mcast_en = mcast_en;
+      this.shaper_en = shaper_en;
+      this.hist_en = hist_en;
+      admission_slack = 16;
+      reset_era = 0;
+      core_reset();
+    endfunction
+
+    // core reset
+    function void core_reset();
+      flow_ethertype = 16'hAEFE;
+      lossless_classes = '0;
+      hist_bin_width = 16'd4;
+      irq_enable = '0;
+      foreach (flow_offset[p]) begin
+        flow_offset[p] = 4;
+        default_prio[p] = 0;
+        wire_overhead[p] = 20;
+        port_shaper_rate[p] = 0;
+        port_shaper_burst[p] = 16384;
+      end
+      foreach (strict[q]) begin
+        strict[q] = 1'b0;
+        alpha[q] = 6;
+        quantum[q] = 2048;
+        queue_shaper_rate[q] = 0;
+        queue_shaper_burst[q] = 16384;
+      end
+      foreach (xoff_thresh[i]) begin
+        xoff_thresh[i] = 'h200;
+        xon_thresh[i]  = 'h100;
+      end
+      stage_key = '0;
+      stage_dest = '0;
+      bank[0] = new();
+      bank[1] = new();
+      regs[0] = new();
+      regs[1] = new();
+      shadow = new();
+      epoch = 0;
+      commit_pending = 1'b0;
+      commit_window = 1'b0;
+      log_keys.delete();
+      remap_epoch.delete();
+      foreach (queue_min_used[q]) begin
+        queue_min_used[q] = 0;
+        queue_shared_used[q] = 0;
+        queue_cells[q] = 0;
+      end
+      foreach (group_used[g]) group_used[g] = 0;
+      foreach (pool_shared_used[k]) pool_shared_used[k] = 0;
+      foreach (pp_cells[i]) begin
+        pp_cells[i] = 0;
+        pp_headroom_used[i] = 0;
+        pp_xoff[i] = 1'b0;
+      end
+      foreach (frames[id]) begin
+        if (frames[id].charged && !frames[id].released) frames[id].released = 1'b1;
+      end
+      foreach (next_arrival[p]) next_arrival[p] = 0;
+      reset_era++;
+    endfunction
+
+    function lub_bank active_bank(int frame_epoch);
+      return bank[frame_epoch&1];
+    endfunction
+
+    function lub_bank shadow_bank();
+      return bank[(epoch+1)&1];
+    endfunction
+
+    function lub_staged active_regs();
+      return regs[epoch&1];
+    endfunction
+
+    // register writes
+    function void write_reg(bit [15:0] addr, bit [31:0] data);
+      int index;
+      bit [5:0] offset;
+      if (addr == RegIrqEnable) irq_enable = data[3:0];
+      else if (addr == RegFlowEthertype) flow_ethertype = data[15:0];
+      else if (addr == RegLosslessClasses) lossless_classes = data[7:0];
+      else if (addr == RegHistBinWidth) hist_bin_width = data[15:0];
+      else if (addr == RegStageKey) stage_key = data & 32'h000F_FFFF;
+      else if (addr == RegStageDest) stage_dest = data & 32'h80FF_7F03;
+      else if (addr == RegPortEnable) shadow.port_enable = data[9:0];
+      else if (addr >= RegQueueEnable0 && addr < RegQueueEnable0 + 12) begin
+        index = (addr - RegQueueEnable0) / 4;
+        for (int b = 0; b < 32; b++) begin
+          if (index * 32 + b < NumQueues) shadow.queue_enable[index*32+b] = data[b];
+        end
+      end else if (addr >= RegPoolSize && addr < RegPoolSize + 16) begin
+        shadow.pool_size[(addr-RegPoolSize)/4] = data[14:0];
+      end else if (addr == RegHeadroomRegion) shadow.headroom_region = data[14:0];
+      else if (addr >= RegResv && addr < RegResv + 64) begin
+        index = (addr - RegResv) / 4;
+        shadow.resv[index] = data[14:0];
+        shadow.resv_pool[index] = data[17:16];
+      end else if (addr >= RegMcGroup && addr < RegMcGroup + 256) begin
+        shadow.mc_group[(addr-RegMcGroup)/4] = mcast_en ? data[7:0] : 8'h00;
+      end else if (addr >= RegPortBase && addr < RegPortBase + 16'(NumPorts * 'h40)) begin
+        index  = (addr - RegPortBase) / 'h40;
+        offset = addr[5:0];
+        case (offset)
+          PortCfg: begin
+            flow_offset[index]   = data[5:0];
+            default_prio[index]  = data[10:8];
+            wire_overhead[index] = data[23:16];
+          end
+          PortShaperRate: if (shaper_en) port_shaper_rate[index] = data[23:0];
+          PortShaperBurst: if (shaper_en) port_shaper_burst[index] = data[19:0];
+          default: ;
+        endcase
+      end else if (addr >= RegQueueBase && addr < RegQueueBase + 16'(NumQueues * 'h40)) begin
+        index  = (addr - RegQueueBase) / 'h40;
+        offset = addr[5:0];
+        case (offset)
+          QueueCfg: begin
+            strict[index] = data[0];
+            alpha[index]  = data[7:4] > 9 ? 9 : data[7:4];
+          end
+          QueueQuantum: quantum[index] = data[15:0];
+          QueueShaperRate: if (shaper_en) queue_shaper_rate[index] = data[23:0];
+          QueueShaperBurst: if (shaper_en) queue_shaper_burst[index] = data[19:0];
+          QueueMin: begin
+            shadow.queue_min[index]  = data[14:0];
+            shadow.queue_pool[index] = data[17:16];
+          end
+          default: ;
+        endcase
+      end else if (addr >= RegPortPrioBase && addr < RegPortPrioBase + 16'(NumPortPrios * 'h10)) begin
+        index = (addr - RegPortPrioBase) / 'h10;
+        case (addr[3:0])
+          PpHeadroom: shadow.pp_headroom[index] = data[14:0];
+          PpThresh: begin
+            xoff_thresh[index] = data[14:0];
+            xon_thresh[index]  = data[30:16];
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // expected value of a configuration register, 0 when the model does not predict it
+    function bit predict_read(bit [15:0] addr, output bit [31:0] value);
+      int index;
+      value = '0;
+      if (addr == RegId) value = 32'h4C55_4254;
+      else if (addr == RegVersion) value = 32'h0001_0000;
+      else if (addr == RegBuild) value = {29'd0, hist_en, shaper_en, mcast_en};
+      else if (addr == RegIrqEnable) value = {28'd0, irq_enable};
+      else if (addr == RegFlowEthertype) value = {16'd0, flow_ethertype};
+      else if (addr == RegLosslessClasses) value = {24'd0, lossless_classes};
+      else if (addr == RegHistBinWidth) value = hist_en ? {16'd0, hist_bin_width} : 32'd0;
+      else if (addr == RegStageKey) value = stage_key;
+      else if (addr == RegStageDest) value = stage_dest;
+      else if (addr == RegPortEnable) value = {22'd0, shadow.port_enable};
+      else if (addr >= RegQueueEnable0 && addr < RegQueueEnable0 + 12) begin
+        index = (addr - RegQueueEnable0) / 4;
+        for (int b = 0; b < 32; b++) begin
+          if (index * 32 + b < NumQueues) value[b] = shadow.queue_enable[index*32+b];
+        end
+      end else if (addr >= RegPoolSize && addr < RegPoolSize + 16) begin
+        value = shadow.pool_size[(addr-RegPoolSize)/4];
+      end else if (addr == RegHeadroomRegion) value = shadow.headroom_region;
+      else if (addr >= RegResv && addr < RegResv + 64) begin
+        index = (addr - RegResv) / 4;
+        value = {14'd0, 2'(shadow.resv_pool[index]), 1'b0, 15'(shadow.resv[index])};
+      end else if (addr >= RegMcGroup && addr < RegMcGroup + 256) begin
+        value = {24'd0, shadow.mc_group[(addr-RegMcGroup)/4]};
+      end else if (addr >= RegPortBase && addr < RegPortBase + 16'(NumPorts * 'h40)) begin
+        index = (addr - RegPortBase) / 'h40;
+        case (addr[5:0])
+          PortCfg:
+          value = {
+            8'd0,
+            8'(wire_overhead[index]),
+            5'd0,
+            3'(default_prio[index]),
+            2'd0,
+            6'(flow_offset[index])
+          };
+          PortShaperRate: value = shaper_en ? port_shaper_rate[index] : 0;
+          PortShaperBurst: value = shaper_en ? port_shaper_burst[index] : 0;
+          default: return 1'b0;
+        endcase
+      end else if (addr >= RegQueueBase && addr < RegQueueBase + 16'(NumQueues * 'h40)) begin
+        index = (addr - RegQueueBase) / 'h40;
+        case (addr[5:0])
+          QueueCfg: value = {24'd0, 4'(alpha[index]), 3'd0, strict[index]};
+          QueueQuantum: value = quantum[index];
+          QueueShaperRate: value = shaper_en ? queue_shaper_rate[index] : 0;
+          QueueShaperBurst: value = shaper_en ? queue_shaper_burst[index] : 0;
+          QueueMin:
+          value = {14'd0, 2'(shadow.queue_pool[index]), 1'b0, 15'(shadow.queue_min[index])};
+          default: return 1'b0;
+        endcase
+      end else if (addr >= RegPortPrioBase && addr < RegPortPrioBase + 16'(NumPortPrios * 'h10)) begin
+        index = (addr - RegPortPrioBase) / 'h10;
+        case (addr[3:0])
+          PpHeadroom: value = shadow.pp_headroom[index];
+          PpThresh: value = {1'b0, 15'(xon_thresh[index]), 1'b0, 15'(xoff_thresh[index])};
+          default: return 1'b0;
+        endcase
+      end else return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // staging
+    function int stage(int command);
+      int port;
+      int key;
+      lub_bank target;
+      entry_t entry;
+      int log_key;
+      bit in_log;
+      if (command == 3) begin
+        if (commit_pending) return STAGE_BUSY;
+        bank[(epoch+1)&1] = bank[epoch&1].copy();
+        log_keys.delete();
+        return STAGE_OK;
+      end
+      if (command != 1 && command != 2) return STAGE_ARG;
+      if (commit_pending) return STAGE_BUSY;
+      port = stage_key[19:16];
+      entry.kind = kind_e'(stage_dest[1:0]);
+      entry.dest = stage_dest[14:8];
+      entry.cls = stage_dest[18:16];
+      entry.group = stage_dest[23:20];
+      if (port > 9) return STAGE_ARG;
+      if (command == 2 && stage_key[15:3] != 0) return STAGE_ARG;
+      if (stage_dest[1:0] == 2'd3) return STAGE_ARG;
+      if (entry.kind == KIND_UNICAST && entry.dest >= NumQueues) return STAGE_ARG;
+      if (entry.kind == KIND_MULTICAST && entry.dest >= NumMcGroups) return STAGE_ARG;
+      target = shadow_bank();
+      key = stage_key[19:0];
+      log_key = (command == 2) ? (32'h100000 | key) : key;
+      in_log = 1'b0;
+      foreach (log_keys[i]) if (log_keys[i] == log_key) in_log = 1'b1;
+      if (command == 1) begin
+        if (stage_dest[31]) begin
+          if (!target.flows.exists(key)) return STAGE_ABSENT;
+          if (!in_log && log_keys.size() >= LogDepth) return STAGE_LOG_FULL;
+          if (target.in_cam[key]) target.cam_used--;
+          else target.bucket_used[bucket_of(key)]--;
+          target.flows.delete(key);
+          target.in_cam.delete(key);
+        end else begin
+          if (!target.flows.exists(key)) begin
+            if (target.bucket_used[bucket_of(key)] >= Ways && target.cam_used >= CamDepth) begin
+              return STAGE_FULL;
+            end
+            if (!in_log && log_keys.size() >= LogDepth) return STAGE_LOG_FULL;
+            if (target.bucket_used[bucket_of(key)] < Ways) begin
+              target.bucket_used[bucket_of(key)]++;
+              target.in_cam[key] = 1'b0;
+            end else begin
+              target.cam_used++;
+              target.in_cam[key] = 1'b1;
+            end
+          end else if (!in_log && log_keys.size() >= LogDepth) return STAGE_LOG_FULL;
+          target.flows[key] = entry;
+        end
+      end else begin
+        if (!in_log && log_keys.size() >= LogDepth) return STAGE_LOG_FULL;
+        target.pcp[port][stage_key[2:0]] = entry;
+      end
+      if (!in_log) log_keys.push_back(log_key);
+      return STAGE_OK;
+    endfunction
+
+    // queues an entry sends frames to: one for unicast, one per member for multicast
+    function void entry_queues(entry_t entry, lub_staged staged, int port, ref int queues[$]);
+      bit [7:0] members;
+      if (entry.kind == KIND_UNICAST) begin
+        if (entry.dest < NumQueues && (is_ru(port) == (entry.dest >= 64)))
+          queues.push_back(entry.dest);
+      end else if (entry.kind == KIND_MULTICAST && mcast_en && !is_ru(port)) begin
+        members = staged.mc_group[entry.dest] & staged.port_enable[7:0];
+        for (int p = 0; p < NumRu; p++) if (members[p]) queues.push_back(p * NumPrios + entry.cls);
+      end
+    endfunction
+
+    // queues a logged key reaches in one bank; a flow without an entry falls back to the PCP table
+    function void key_queues(lub_bank source, lub_staged staged, int log_key, ref int queues[$]);
+      int port;
+      int key;
+      port = log_key[19:16];
+      key  = log_key[19:0];
+      queues.delete();
+      if (log_key[20]) entry_queues(source.pcp[port][key[2:0]], staged, port, queues);
+      else if (source.flows.exists(key)) entry_queues(source.flows[key], staged, port, queues);
+      else begin
+        for (int c = 0; c < NumPrios; c++) begin
+          int reached[$];
+          entry_queues(source.pcp[port][c], staged, port, reached);
+          foreach (reached[i]) if (!(reached[i] inside {queues})) queues.push_back(reached[i]);
+        end
+      end
+    endfunction
+
+    // a remap hold: exactly one new queue, and some other old queue
+    function bit makes_hold(int log_key, lub_bank old_bank, lub_staged old_regs, lub_bank new_bank,
+                            lub_staged new_regs);
+      int old_queues[$];
+      int new_queues[$];
+      key_queues(old_bank, old_regs, log_key, old_queues);
+      key_queues(new_bank, new_regs, log_key, new_queues);
+      if (new_queues.size() != 1) return 1'b0;
+      foreach (old_queues[i]) if (old_queues[i] != new_queues[0]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // checks of a commit request, in the order of the error table
+    function int check_commit(bit [9:0] mask, output int over, output int over_index);
+      int used[NumPools];
+      int headroom;
+      int total;
+      int holds_up;
+      int holds_down;
+      lub_bank old_bank;
+      lub_bank new_bank;
+      over = 0;
+      over_index = 0;
+      if (commit_pending) return COMMIT_BUSY;
+      foreach (log_keys[i]) begin
+        if (!mask[log_keys[i][19:16]]) return COMMIT_UNNAMED_PORT;
+      end
+      foreach (used[k]) used[k] = 0;
+      foreach (shadow.queue_min[q]) used[shadow.queue_pool[q]] += shadow.queue_min[q];
+      foreach (shadow.resv[g]) used[shadow.resv_pool[g]] += shadow.resv[g];
+      for (int k = 0; k < NumPools; k++) begin
+        if (used[k] > shadow.pool_size[k]) begin
+          over = 1;
+          over_index = k;
+          return COMMIT_OVERCOMMIT;
+        end
+      end
+      headroom = 0;
+      foreach (shadow.pp_headroom[i]) headroom += shadow.pp_headroom[i];
+      if (headroom > shadow.headroom_region) begin
+        over = 2;
+        return COMMIT_OVERCOMMIT;
+      end
+      total = shadow.headroom_region;
+      foreach (shadow.pool_size[k]) total += shadow.pool_size[k];
+      if (total > NumCells) begin
+        over = 3;
+        return COMMIT_OVERCOMMIT;
+      end
+      old_bank   = bank[epoch&1];
+      new_bank   = bank[(epoch+1)&1];
+      holds_up   = 0;
+      holds_down = 0;
+      foreach (log_keys[i]) begin
+        if (makes_hold(log_keys[i], old_bank, regs[epoch&1], new_bank, shadow)) begin
+          if (is_ru(log_keys[i][19:16])) holds_up++;
+          else holds_down++;
+        end
+      end
+      if (holds_up > MaxHolds || holds_down > MaxHolds) return COMMIT_REMAP_FULL;
+      return COMMIT_OK;
+    endfunction
+
+    // keys whose queue changed, with the epoch of the change
+    int remap_epoch[int];
+
+    function void commit_accept();
+      foreach (log_keys[i]) begin
+        if (makes_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow)) begin
+          remap_epoch[log_keys[i][19:0]] = (epoch + 1) & 16'hFFFF;
+        end
+      end
+      epoch = (epoch + 1) & 16'hFFFF;
+      regs[epoch&1] = shadow.copy();
+      commit_pending = 1'b1;
+    endfunction
+
+    function void commit_complete();
+      if (!commit_pending) return;
+      bank[(epoch+1)&1] = bank[epoch&1].copy();
+      regs[(epoch+1)&1] = regs[epoch&1].copy();
+      log_keys.delete();
+      commit_pending = 1'b0;
+    endfunction
+
+    function int log_size();
+      return log_keys.size();
+    endfunction
+
+    // frame checks
+    function frame_status_e check_frame(int bytes_per_beat, bit [63:0] keeps[$], bit tuser,
+                                        output int length);
+      frame_status_e status;
+      bit contiguous;
+      bit seen_zero;
+      status = FRAME_OK;
+      length = 0;
+      foreach (keeps[i]) begin
+        contiguous = keeps[i][0];
+        seen_zero  = 1'b0;
+        for (int b = 0; b < bytes_per_beat; b++) begin
+          if (keeps[i][b]) begin
+            if (seen_zero) contiguous = 1'b0;
+            length++;
+          end else seen_zero = 1'b1;
+        end
+        if (!contiguous) status = FRAME_TKEEP;
+        if (i != keeps.size() - 1 && seen_zero) status = FRAME_TKEEP;
+      end
+      if (status == FRAME_OK && tuser) status = FRAME_TUSER;
+      if (status == FRAME_OK && length > MaxFrame) status = FRAME_OVERSIZE;
+      if (status == FRAME_OK && length < MinFrame) status = FRAME_RUNT;
+      return status;
+    endfunction
+
+    // header fields
+    function void parse(lub_model_frame frame, byte unsigned data[$]);
+      int ethertype;
+      int header_end;
+      int position;
+      frame.has_vlan = 1'b0;
+      frame.pcp = default_prio[frame.port];
+      frame.flow_valid = 1'b0;
+      frame.flow_id = 0;
+      if (data.size() < 14) return;
+      ethertype  = {data[12], data[13]};
+      header_end = 14;
+      if (ethertype == 16'h8100) begin
+        if (data.size() < 18) return;
+        frame.has_vlan = 1'b1;
+        frame.pcp = data[14][7:5];
+        ethertype = {data[16], data[17]};
+        header_end = 18;
+      end
+      position = header_end + flow_offset[frame.port];
+      if (ethertype == flow_ethertype && data.size() >= position + 2 && position + 2 <= CellBytes) begin
+        frame.flow_valid = 1'b1;
+        frame.flow_id = {data[position], data[position+1]};
+      end
+    endfunction
+
+    function lub_outcome classify(lub_model_frame frame, int frame_epoch);
+      lub_outcome result;
+      lub_bank source;
+      lub_staged staged;
+      bit [7:0] members;
+      result = new();
+      result.epoch = frame_epoch;
+      result.drop = DROP_NONE;
+      source = bank[frame_epoch&1];
+      staged = regs[frame_epoch&1];
+      result.key = {4'(frame.port), 16'(frame.flow_id)};
+      if (frame.flow_valid && source.flows.exists(result.key)) begin
+        result.flow_hit = 1'b1;
+        result.entry = source.flows[result.key];
+      end else begin
+        result.flow_hit = 1'b0;
+        result.entry = source.pcp[frame.port][frame.pcp];
+        result.key = {4'(frame.port), 13'd0, 3'(frame.pcp)};
+      end
+      result.lossless = lossless_classes[result.entry.cls];
+      if (!staged.port_enable[frame.port]) result.drop = DROP_PORT_DISABLED;
+      else if (result.entry.kind == KIND_DROP) result.drop = DROP_ENTRY;
+      else if (result.entry.kind == KIND_UNICAST) begin
+        if (is_ru(frame.port) ? (result.entry.dest < 64) : (result.entry.dest >= 64)) begin
+          result.drop = DROP_DIRECTION;
+        end else if (!staged.queue_enable[result.entry.dest]) result.drop = DROP_QUEUE_DISABLED;
+        else begin
+          result.queues.push_back(result.entry.dest);
+          result.charge_queue = result.entry.dest;
+        end
+      end else begin
+        members = mcast_en ? staged.mc_group[result.entry.dest] : 8'h00;
+        members &= staged.port_enable[7:0];
+        if (is_ru(frame.port)) members = '0;
+        for (int p = NumRu - 1; p >= 0; p--) begin
+          if (members[p]) begin
+            result.queues.push_front(p * NumPrios + result.entry.cls);
+          end
+        end
+        if (result.queues.size() == 0) result.drop = DROP_NO_MEMBER;
+        else result.charge_queue = result.queues[0];
+      end
+      return result;
+    endfunction
+
+    // free shared cells of a pool
+    function int free_shared(int pool);
+      int space;
+      lub_staged staged;
+      staged = active_regs();
+      space  = staged.pool_size[pool];
+      foreach (staged.queue_min[q]) if (staged.queue_pool[q] == pool) space -= staged.queue_min[q];
+      foreach (staged.resv[g]) if (staged.resv_pool[g] == pool) space -= staged.resv[g];
+      space -= pool_shared_used[pool];
+      return space < 0 ? 0 : space;
+    endfunction
+
+    function int shared_limit(int queue, int free);
+      if (alpha[queue] >= 6) return free << (alpha[queue] - 6);
+      return free >> (6 - alpha[queue]);
+    endfunction
+
+    // charges of a frame's cells; returns 0 when a cell found no budget
+    function bit charge(lub_model_frame frame, lub_outcome result, int slack);
+      lub_staged staged;
+      int queue;
+      int group;
+      int pool;
+      int index;
+      int free;
+      budget_e budget;
+      bit found;
+      staged = active_regs();
+      queue  = result.charge_queue;
+      group  = result.entry.group;
+      pool   = staged.queue_pool[queue];
+      index  = frame.port * NumPrios + result.entry.cls;
+      frame.charges.delete();
+      for (int c = 0; c < frame.cells; c++) begin
+        found = 1'b0;
+        if (queue_min_used[queue] + slack < staged.queue_min[queue]) begin
+          budget = BUDGET_MIN;
+          found  = 1'b1;
+        end else if (result.lossless && group_used[group] + slack < staged.resv[group]) begin
+          budget = BUDGET_RESV;
+          found  = 1'b1;
+        end else if (!result.lossless) begin
+          free = free_shared(pool) - slack;
+          if (free > 0 && queue_shared_used[queue] + slack < shared_limit(queue, free)) begin
+            budget = BUDGET_SHARED;
+            found  = 1'b1;
+          end
+        end
+        if (!found && result.lossless && pp_headroom_used[index] + slack < staged.pp_headroom[index]) begin
+          budget = BUDGET_HEADROOM;
+          found  = 1'b1;
+        end
+        if (!found) begin
+          uncharge(frame, result);
+          return 1'b0;
+        end
+        apply(frame, result, budget, 1);
+        frame.charges.push_back(budget);
+      end
+      frame.charged = 1'b1;
+      return 1'b1;
+    endfunction
+
+    function void apply(lub_model_frame frame, lub_outcome result, budget_e budget, int sign);
+      lub_staged staged;
+      int queue;
+      int index;
+      staged = active_regs();
+      queue  = result.charge_queue;
+      index  = frame.port * NumPrios + result.entry.cls;
+      case (budget)
+        BUDGET_MIN: queue_min_used[queue] += sign;
+        BUDGET_RESV: group_used[result.entry.group] += sign;
+        BUDGET_SHARED: begin
+          queue_shared_used[queue] += sign;
+          pool_shared_used[staged.queue_pool[queue]] += sign;
+        end
+        BUDGET_HEADROOM: pp_headroom_used[index] += sign;
+        default: ;
+      endcase
+      queue_cells[queue] += sign;
+      if (result.lossless) begin
+        pp_cells[index] += sign;
+        if (pp_cells[index] >= xoff_thresh[index] || pp_headroom_used[index] > 0)
+          pp_xoff[index] = 1'b1;
+        else if (pp_cells[index] < xon_thresh[index] && pp_headroom_used[index] == 0) begin
+          pp_xoff[index] = 1'b0;
+        end
+      end
+    endfunction
+
+    function void uncharge(lub_model_frame frame, lub_outcome result);
+      while (frame.charges.size() > 0) apply(frame, result, frame.charges.pop_back(), -1);
+      frame.charged = 1'b0;
+    endfunction
+
+    // a frame whose first beat is accepted now takes these epochs
+    function void epochs_now(ref int candidates[$]);
+      candidates.delete();
+      candidates.push_back(epoch);
+      if (commit_window) candidates.push_back((epoch + 1) & 16'hFFFF);
+    endfunction
+
+    // a frame has ended at ingress
+    function lub_model_frame ingress(int id, int port, int bytes_per_beat, bit [63:0] keeps[$],
+                                     byte unsigned data[$], bit tuser, int candidates[$],
+                                     longint first_cycle, longint last_cycle, bit resync);
+      lub_model_frame frame;
+      lub_outcome result;
+      int length;
+      int drops;
+      bit margin;
+      frame = new();
+      frame.id = id;
+      frame.port = port;
+      frame.arrival = next_arrival[port]++;
+      frame.first_cycle = first_cycle;
+      frame.last_cycle = last_cycle;
+      frame.reset_era = reset_era;
+      frame.status = check_frame(bytes_per_beat, keeps, tuser, length);
+      frame.length = length;
+      if (resync) frame.status = FRAME_RESYNC;
+      frame.cells = cells_of(length > MaxFrame ? MaxFrame : length);
+      frame.verdict = VERDICT_DROP;
+      frame.drop = DROP_BAD;
+      frames[id] = frame;
+      if (frame.status == FRAME_RESYNC) return frame;
+      parse(frame, data);
+
+      // a bad frame is classified too, because its cells reach admission before its end is known
+      if (frame.status != FRAME_OK) begin
+        foreach (candidates[i]) frame.outcomes.push_back(classify(frame, candidates[i]));
+        return frame;
+      end
+      drops = 0;
+      foreach (candidates[i]) begin
+        result = classify(frame, candidates[i]);
+        frame.outcomes.push_back(result);
+        if (result.drop != DROP_NONE) drops++;
+      end
+      if (drops == frame.outcomes.size()) begin
+        frame.drop = frame.outcomes[0].drop;
+        return frame;
+      end
+      frame.drop = DROP_NONE;
+      result = frame.outcomes[0].drop == DROP_NONE ? frame.outcomes[0] : frame.outcomes[1];
+      frame.copies_left = result.queues.size();
+      // the verdict takes a margin because cells of other ports interleave and releases come earlier
+      margin = charge(frame, result, admission_slack);
+      if (margin) uncharge(frame, result);
+      if (charge(frame, result, 0)) begin
+        frame.verdict = (margin && drops == 0) ? VERDICT_ADMIT : VERDICT_MAYBE;
+      end else begin
+        frame.verdict = VERDICT_MAYBE;
+        frame.drop = DROP_ADMISSION;
+      end
+      return frame;
+    endfunction
+
+    // outcome under which a frame left on a queue
+    function lub_outcome outcome_for(lub_model_frame frame, int queue);
+      foreach (frame.outcomes[i]) begin
+        if (frame.outcomes[i].drop == DROP_NONE) begin
+          foreach (frame.outcomes[i].queues[j]) begin
+            if (frame.outcomes[i].queues[j] == queue) return frame.outcomes[i];
+          end
+        end
+      end
+      return null;
+    endfunction
+
+    function lub_outcome charged_outcome(lub_model_frame frame);
+      foreach (frame.outcomes[i]) if (frame.outcomes[i].drop == DROP_NONE) return frame.outcomes[i];
+      return null;
+    endfunction
+
+    // the last copy has left or been flushed
+    function void release_frame(lub_model_frame frame);
+      lub_outcome result;
+      if (frame.released) return;
+      frame.released = 1'b1;
+      if (!frame.charged || frame.reset_era != reset_era) return;
+      result = charged_outcome(frame);
+      if (result != null) uncharge(frame, result);
+    endfunction
+
+    // a frame that may have waited in a remap hold
+    function bit held(lub_outcome result);
+      return remap_epoch.exists(result.key) && remap_epoch[result.key] == result.epoch;
+    endfunction
+
+
+
+    // bound on the residence time of a lossless frame
+    function int residence_bound(int port, int lossless_ahead_bytes[$], int lower_bytes);
+      int bound;
+      bound = ResidenceBase;
+      foreach (lossless_ahead_bytes[i]) bound += port_time(port, lossless_ahead_bytes[i]);
+      if (lower_bytes > 0) bound += port_time(port, lower_bytes);
+      return bound;
+    endfunction
+
+    // bytes each backlogged queue of one port sends under deficit round robin, until one runs empty
+    function void drr_serve(int queues[$], int lengths[][$], ref longint served[$]);
+      int deficit[$];
+      int heads[$];
+      int current;
+      bit any_positive;
+      served.delete();
+      foreach (queues[i]) begin
+        deficit.push_back(0);
+        heads.push_back(0);
+        served.push_back(0);
+      end
+      current = 0;
+      forever begin
+        foreach (queues[i]) if (heads[i] >= lengths[i].size()) return;
+        any_positive = 1'b0;
+        foreach (queues[i]) if (deficit[i] > 0) any_positive = 1'b1;
+        if (!any_positive) begin
+          foreach (queues[i]) deficit[i] += quantum[queues[i]];
+          continue;
+        end
+        while (deficit[current] <= 0) current = (current + 1) % queues.size();
+        deficit[current] -= lengths[current][heads[current]];
+        served[current] += lengths[current][heads[current]];
+        heads[current]++;
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,142 @@
+typedef enum int {
+  EVENT_PAUSE_MID_FRAME,
+  EVENT_PAUSE_HELD_FRAME,
+  EVENT_XOFF_SET,
+  EVENT_XOFF_CLEAR,
+  EVENT_HEADROOM_USED,
+  EVENT_CORE_RESET_TRAFFIC,
+  EVENT_REG_RESET_ACCESS,
+  EVENT_ACCESS_AFTER_CORE_RESET,
+  EVENT_ACCESS_AFTER_REG_RESET,
+  EVENT_FRAME_AFTER_RESET,
+  EVENT_REMAP_UNDER_LOAD,
+  EVENT_DRAIN,
+  EVENT_BACKPRESSURE
+} cover_event_e;
+
+class lub_coverage;
+  int size;
+  bit du;
+  bit has_vlan;
+  bit ecpri;
+  fault_e fault;
+  int prio;
+  bit lossless;
+  bit multicast;
+  int stage_error;
+  int commit_error;
+  drop_e drop;
+  cover_event_e event_kind;
+
+  covergroup frame_cg;
+    size_cp: coverpoint size {
+      bins runt = {[1 : 63]};
+      bins minimum = {64};
+      bins short_size = {[65 : 127]};
+      bins one_cell = {128};
+      bins two_cells = {129};
+      bins mid_size = {[130 : 1518]};
+      bins jumbo = {[1519 : 9215]};
+      bins maximum = {9216};
+      bins oversize = {[9217 : 10000]};
+    }
+    port_cp: coverpoint du;
+    tagged_cp: coverpoint has_vlan;
+    ecpri_cp: coverpoint ecpri;
+    fault_cp: coverpoint fault;
+    size_port_x: cross size_cp, port_cp;
+    fault_port_x: cross fault_cp, port_cp;
+    tagged_ecpri_x: cross tagged_cp, ecpri_cp;
+  endgroup
+
+  covergroup egress_cg;
+    port_cp: coverpoint du;
+    prio_cp: coverpoint prio {bins prio[] = {[0 : 7]};}
+    lossless_cp: coverpoint lossless;
+    multicast_cp: coverpoint multicast;
+    prio_port_x: cross prio_cp, port_cp;
+    lossless_port_x: cross lossless_cp, port_cp;
+  endgroup
+
+  covergroup recfg_cg;
+    stage_cp: coverpoint stage_error {
+      bins ok = {0};
+      bins full = {1};
+      bins log_full = {2};
+      bins busy = {3};
+      bins arg = {4};
+      bins absent = {5};
+      bins none = {-1};
+    }
+    commit_cp: coverpoint commit_error {
+      bins ok = {0};
+      bins busy = {1};
+      bins unnamed_port = {2};
+      bins overcommit = {3};
+      bins remap_full = {4};
+      bins hold_pending = {5};
+      bins none = {-1};
+    }
+  endgroup
+
+  covergroup drop_cg;
+    drop_cp: coverpoint drop;
+  endgroup
+
+  covergroup event_cg;
+    event_cp: coverpoint event_kind;
+  endgroup
+
+  function new();
+    frame_cg  = new();
+    egress_cg = new();
+    recfg_cg  = new();
+    drop_cg   = new();
+    event_cg  = new();
+  endfunction
+
+  function void sample_frame(lub_frame frame);
+    size = frame.size;
+    du = frame.port >= 8;
+    has_vlan = frame.has_vlan;
+    ecpri = frame.ecpri;
+    fault = frame.fault;
+    frame_cg.sample();
+  endfunction
+
+  function void sample_egress(int port, int queue, bit frame_lossless, bit frame_multicast);
+    du = port >= 8;
+    prio = queue % 8;
+    lossless = frame_lossless;
+    multicast = frame_multicast;
+    egress_cg.sample();
+  endfunction
+
+  function void sample_stage(int error);
+    stage_error  = error;
+    commit_error = -1;
+    recfg_cg.sample();
+  endfunction
+
+  function void sample_commit(int error);
+    stage_error  = -1;
+    commit_error = error;
+    recfg_cg.sample();
+  endfunction
+
+  function void sample_drop(drop_e reason);
+    drop = reason;
+    drop_cg.sample();
+  endfunction
+
+  function void sample_event(cover_event_e kind);
+    event_kind = kind;
+    event_cg.sample();
+  endfunction
+
+  function void report();
+    $display("coverage frame %0.1f%% egress %0.1f%% recfg %0.1f%% drop %0.1f%% event %0.1f%%",
+             frame_cg.get_coverage(), egress_cg.get_coverage(), recfg_cg.get_coverage(),
+             drop_cg.get_coverage(), event_cg.get_coverage());
+  endfunction
+endclass

@@ -1,0 +1,581 @@
+class lub_env;
+  virtual lub_port_if port_vif[NumPorts];
+  virtual lub_apb_if apb_vif;
+  virtual lub_ctrl_if ctrl_vif;
+
+  lub_model model;
+  lub_coverage coverage;
+  lub_scoreboard scoreboard;
+  lub_ingress_driver driver[NumPorts];
+  lub_egress_monitor monitor[NumPorts];
+  lub_pause_driver pause;
+  lub_apb_driver apb;
+
+  bit mcast_en;
+  bit shaper_en;
+  bit hist_en;
+  string test_name;
+
+  // watchdog
+  longint max_cycles;
+  int stall_limit;
+  bit stall_ok;
+  longint last_progress;
+  longint progress_mark;
+
+  lub_flow plan[$];
+  int epoch;
+  int hold_queues[int][$];
+  longint hold_fence[int];
+  int last_cross_time[NumPorts];
+
+  function new(bit mcast_en, bit shaper_en, bit hist_en);
+    this.mcast_en = mcast_en;
+    this.shaper_en = shaper_en;
+    this.hist_en = hist_en;
+    max_cycles = 400000;
+    stall_limit = 20000;
+  endfunction
+
+  function void build();
+    model = new(mcast_en, shaper_en, hist_en);
+    coverage = new();
+    scoreboard = new(model, coverage);
+    pause = new(scoreboard);
+    apb = new(apb_vif);
+    foreach (port_vif[p]) begin
+      driver[p] = new(port_vif[p], p, scoreboard);
+      monitor[p] = new(port_vif[p], p, scoreboard);
+      pause.vif[p] = port_vif[p];
+    end
+  endfunction
+
+  task start();
+    foreach (driver[p]) begin
+      automatic int port = p;
+      fork
+        driver[port].run();
+        monitor[port].run();
+      join_none
+    end
+    fork
+      watchdog();
+      watch_xoff();
+    join_none
+  endtask
+
+  function longint progress();
+    longint total;
+    total = apb.accesses;
+    foreach (driver[p]) total += driver[p].beats_sent + monitor[p].beats_seen;
+    return total;
+  endfunction
+
+  function bit work_pending();
+    if (apb.busy) return 1'b1;
+    foreach (driver[p]) if (!driver[p].idle()) return 1'b1;
+    return scoreboard.outstanding() > 0;
+  endfunction
+
+  task watchdog();
+    forever begin
+      repeat (256) @(posedge ctrl_vif.clk);
+      if (progress() != progress_mark) begin
+        progress_mark = progress();
+        last_progress = cycle_count;
+      end
+      if (cycle_count > max_cycles) begin
+        $fatal(1, "watchdog: test %s passed its limit of %0d cycles", test_name, max_cycles);
+      end
+      if (!stall_ok && cycle_count - last_progress > stall_limit && work_pending()) begin
+        $fatal(1, "watchdog: no progress for %0d cycles with %0d frames outstanding", stall_limit,
+               scoreboard.outstanding());
+      end
+    end
+  endtask
+
+  // only a lossless class may ask the partner to pause
+  task watch_xoff();
+    bit [NumPorts-1:0] reported;
+    reported = '0;
+    forever begin
+      @(posedge ctrl_vif.clk);
+      if (!ctrl_vif.rst_n) continue;
+      foreach (port_vif[p]) begin
+        if (!reported[p] && (port_vif[p].xoff & ~model.lossless_classes) != 0) begin
+          fail($sformatf("port %0d XOFF %h names a lossy class", p, port_vif[p].xoff));
+          reported[p] = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  task cycles(int count);
+    repeat (count) @(posedge ctrl_vif.clk);
+  endtask
+
+  // resets
+  task power_on();
+    ctrl_vif.rst_n  <= 1'b0;
+    apb_vif.presetn <= 1'b0;
+    cycles(8);
+    ctrl_vif.rst_n  <= 1'b1;
+    apb_vif.presetn <= 1'b1;
+    scoreboard.core_reset();
+    after_core_reset();
+  endtask
+
+  task core_reset(int hold = 8);
+    ctrl_vif.rst_n <= 1'b0;
+    @(posedge ctrl_vif.clk);
+    scoreboard.core_reset();
+    cycles(hold);
+    ctrl_vif.rst_n <= 1'b1;
+    after_core_reset();
+  endtask
+
+  task after_core_reset();
+    epoch = 0;
+    wait_init();
+  endtask
+
+  task wait_init();
+    bit [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      apb.reg_read(RegStatus, status, 1'b1);
+      polls++;
+    end while (!(status[0] && !apb.last_error) && polls < 1000);
+    if (!status[0]) fail("STATUS.INIT_DONE never set");
+  endtask
+
+  // frames queued at the drivers are never sent
+  function void flush_drivers();
+    foreach (driver[p]) driver[p].frames.delete();
+  endfunction
+
+  task wait_drivers_idle();
+    bit busy;
+    do begin
+      cycles(16);
+      busy = 1'b0;
+      foreach (driver[p]) if (!driver[p].idle()) busy = 1'b1;
+    end while (busy);
+  endtask
+
+  task reg_reset(int hold = 4);
+    apb_vif.presetn <= 1'b0;
+    repeat (hold) @(posedge apb_vif.pclk);
+    apb_vif.presetn <= 1'b1;
+  endtask
+
+  // register calls checked against the model
+  task write(bit [15:0] addr, bit [31:0] data);
+    apb.reg_write(addr, data);
+    model.write_reg(addr, data);
+  endtask
+
+  task read(bit [15:0] addr, output bit [31:0] data);
+    apb.reg_read(addr, data);
+  endtask
+
+  task read_check(bit [15:0] addr);
+    bit [31:0] data;
+    bit [31:0] expected;
+    apb.reg_read(addr, data);
+    if (model.predict_read(addr, expected) && data != expected) begin
+      fail($sformatf("register %h reads %h, expected %h", addr, data, expected));
+    end
+  endtask
+
+  task expect_reg(bit [15:0] addr, bit [31:0] expected, bit [31:0] mask = '1, string what = "");
+    bit [31:0] data;
+    apb.reg_read(addr, data);
+    if ((data & mask) != (expected & mask)) begin
+      fail($sformatf(
+           "%s register %h reads %h, expected %h", what, addr, data & mask, expected & mask));
+    end
+  endtask
+
+  task poll_reg(bit [15:0] addr, bit [31:0] expected, bit [31:0] mask, string what,
+                int limit = 100);
+    bit [31:0] data;
+    int polls;
+    polls = 0;
+    do begin
+      apb.reg_read(addr, data);
+      polls++;
+    end while ((data & mask) != (expected & mask) && polls < limit);
+    if ((data & mask) != (expected & mask)) begin
+      fail($sformatf(
+           "%s register %h stayed at %h, expected %h", what, addr, data & mask, expected & mask));
+    end
+  endtask
+
+  task stage(int command, int port, int key, kind_e kind, int dest, int cls, int group, bit remove,
+             output int error);
+    int expected;
+    bit [19:0] stage_key;
+    stage_key = command == 2 ? {4'(port), 13'd0, 3'(key)} : {4'(port), 16'(key)};
+    model.stage_key = stage_key;
+    model.stage_dest = {remove, 7'd0, 4'(group), 1'b0, 3'(cls), 1'b0, 7'(dest), 6'd0, 2'(kind)};
+    expected = model.stage(command);
+    apb.stage_entry(command, stage_key, kind, dest, cls, group, remove, error);
+    if (apb.last_log_count != model.log_size()) begin
+      fail($sformatf(
+           "LOG_COUNT reads %0d after staging key %h, expected %0d",
+           apb.last_log_count,
+           stage_key,
+           model.log_size()
+           ));
+    end
+    coverage.sample_stage(error);
+    if (error != expected) begin
+      fail($sformatf(
+           "stage %0d of key %h returned error %0d, expected %0d",
+           command,
+           stage_key,
+           error,
+           expected
+           ));
+    end
+  endtask
+
+  task stage_flow(int port, int flow, kind_e kind, int dest, int cls, int group = 0,
+                  output int error, input bit remove = 1'b0);
+    stage(1, port, flow, kind, dest, cls, group, remove, error);
+  endtask
+
+  task stage_pcp(int port, int pcp, kind_e kind, int dest, int cls, int group, output int error);
+    stage(2, port, pcp, kind, dest, cls, group, 1'b0, error);
+  endtask
+
+  task abort_staging(output int error);
+    int expected;
+    expected = model.stage(3);
+    apb.abort_staging(error);
+    if (error != expected)
+      fail($sformatf("abort returned error %0d, expected %0d", error, expected));
+  endtask
+
+  // commit: returns the error; on success the epoch is in this.epoch
+  task commit(bit [9:0] ports, output int error, input int expect_error = -1);
+    int expected;
+    int over;
+    int over_index;
+    int expected_over;
+    int expected_index;
+    int new_epoch;
+    bit busy_possible;
+    busy_possible = model.commit_pending;
+    expected = model.check_commit(ports, expected_over, expected_index);
+    scoreboard.open_window();
+    apb.commit(ports, new_epoch, error, over, over_index);
+
+    // the previous commit may have completed since the model last looked
+    if (busy_possible && error != COMMIT_BUSY) begin
+      model.commit_complete();
+      expected = model.check_commit(ports, expected_over, expected_index);
+    end
+    scoreboard.close_window(error == COMMIT_OK);
+    coverage.sample_commit(error);
+    if (expect_error >= 0 && error != expect_error) begin
+      fail($sformatf(
+           "commit of ports %h returned error %0d, the test expects %0d", ports, error, expect_error
+           ));
+    end else if (error != expected) begin
+      fail($sformatf("commit of ports %h returned error %0d, expected %0d", ports, error, expected
+           ));
+    end else if (error == COMMIT_OVERCOMMIT &&
+                 (over != expected_over || (over == 1 && over_index != expected_index))) begin
+      fail($sformatf(
+           "commit OVER %0d index %0d, expected %0d index %0d",
+           over,
+           over_index,
+           expected_over,
+           expected_index
+           ));
+    end
+    if (error == COMMIT_OK) begin
+      if (new_epoch != model.epoch) begin
+        fail($sformatf("commit returned epoch %0d, expected %0d", new_epoch, model.epoch));
+      end
+      epoch = new_epoch;
+    end
+  endtask
+
+  task wait_applied(int wait_epoch);
+    int polls;
+    bit done;
+    apb.wait_applied(wait_epoch, polls);
+    apb.wait_commit_done(done);
+
+    // a commit that never completes is reported once, not again at every later stage
+    model.commit_complete();
+  endtask
+
+  task commit_and_wait(bit [9:0] ports);
+    int error;
+    commit(ports, error);
+    if (error == COMMIT_OK) wait_applied(epoch);
+  endtask
+
+  task check_cross(int port);
+    bit [31:0] value;
+    apb.reg_read(RegCrossTime + 16'(4 * port), value);
+    last_cross_time[port] = value[15:0];
+    $display("METRIC cross_time_port%0d=%0d", port, value[15:0]);
+    if (value[15:0] > 1300) begin
+      fail($sformatf("port %0d crossed %0d cycles after the commit", port, value[15:0]));
+    end
+  endtask
+
+  // one flow to another queue: stage, commit, wait; returns whether the commit was accepted
+  task remap(int port, int flow, int queue, int cls, output bit accepted);
+    int error;
+    int key;
+    int old_queues[$];
+    longint start;
+    key = {4'(port), 16'(flow)};
+
+    // a hold of the last remap lasts until its old queues have sent what they held then
+    if (hold_fence.exists(key)) begin
+      start = cycle_count;
+      while (scoreboard.pending_before(
+          hold_queues[key], hold_fence[key]
+      ) > 0 && cycle_count - start < 20000) begin
+        cycles(64);
+      end
+    end
+    model.key_queues(model.active_bank(model.epoch), model.active_regs(), key, old_queues);
+    stage_flow(port, flow, KIND_UNICAST, queue, cls, 0, error);
+    commit(10'(1 << port), error);
+    accepted = error == COMMIT_OK;
+    if (accepted) begin
+      wait_applied(epoch);
+      check_cross(port);
+      hold_queues[key] = old_queues;
+      hold_fence[key]  = cycle_count;
+    end
+  endtask
+
+  // configuration
+  function void add_flow(lub_flow flow);
+    plan.push_back(flow);
+  endfunction
+
+  task apply_plan(lub_flow flows[$]);
+    bit [9:0] ports;
+    int error;
+    int staged;
+    ports  = '0;
+    staged = 0;
+    foreach (flows[i]) begin
+      if (flows[i].ecpri) begin
+        stage_flow(flows[i].port, flows[i].flow_id, flows[i].kind, flows[i].dest, flows[i].cls,
+                   flows[i].group, error);
+      end else begin
+        stage_pcp(flows[i].port, flows[i].pcp, flows[i].kind, flows[i].dest, flows[i].cls,
+                  flows[i].group, error);
+      end
+      ports[flows[i].port] = 1'b1;
+      staged++;
+      if (staged == LogDepth || i == flows.size() - 1) begin
+        commit_and_wait(ports);
+        ports  = '0;
+        staged = 0;
+      end
+    end
+  endtask
+
+  // the standard plan: every port reaches queues of the other direction
+  function void default_plan(bit with_multicast = 1'b0);
+    for (int p = 0; p < NumRu; p++) begin
+      for (int c = 0; c < NumPrios; c++) begin
+        add_flow(make_flow(p, 1'b0, 0, 1'b1, c, KIND_UNICAST, 64 + 8 * (p % 2) + c, c));
+      end
+      for (int j = 0; j < 4; j++) begin
+        add_flow(make_flow(
+                 p,
+                 1'b1,
+                 'h0100 + p * 16 + j,
+                 1'b1,
+                 j,
+                 KIND_UNICAST,
+                 64 + 8 * ((p + j) % 2) + (p + 3 * j) % 8,
+                 (p + 3 * j) % 8
+                 ));
+      end
+    end
+    for (int d = 8; d < NumPorts; d++) begin
+      for (int c = 0; c < NumPrios; c++) begin
+        add_flow(make_flow(d, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * ((c + 4 * (d - 8)) % 8) + c, c));
+      end
+      for (int k = 0; k < 16; k++) begin
+        add_flow(make_flow(
+                 d,
+                 1'b1,
+                 'h0800 + k,
+                 k % 2,
+                 k % 8,
+                 KIND_UNICAST,
+                 8 * (k % 8) + (k * 3 + d) % 8,
+                 (k * 3 + d) % 8
+                 ));
+      end
+      if (with_multicast) begin
+        for (int g = 0; g < 4; g++) begin
+          add_flow(make_flow(d, 1'b1, 'h0900 + g, 1'b1, 2, KIND_MULTICAST, g, 2));
+        end
+      end
+    end
+  endfunction
+
+  task configure_multicast();
+    bit [7:0] members[4] = '{8'h0F, 8'hF0, 8'hFF, 8'h11};
+    foreach (members[g]) write(RegMcGroup + 16'(4 * g), members[g]);
+  endtask
+
+  function void flows_of(int port, ref lub_flow flows[$]);
+    flows.delete();
+    foreach (plan[i]) if (plan[i].port == port) flows.push_back(plan[i]);
+  endfunction
+
+  // random traffic over the plan on the given ports
+  function void traffic(bit [9:0] ports, int ru_count, int du_count,
+                        size_mode_e size_mode = SIZES_ANY, int fault_percent = 0,
+                        int idle_percent = 0);
+    lub_frame_sequence frames;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!ports[p]) continue;
+      frames = new(p, p < NumRu ? ru_count : du_count);
+      frames.size_mode = size_mode;
+      frames.fault_percent = fault_percent;
+      frames.idle_percent = idle_percent;
+      foreach (plan[i]) frames.add_flow(plan[i]);
+      if (frames.flows.size() > 0) frames.start(driver[p]);
+    end
+  endfunction
+
+  // wait until every frame sent has left or is accounted for
+  task drain(int limit = 200000);
+    longint start;
+    start = cycle_count;
+    while (cycle_count - start < limit) begin
+      bit busy;
+      busy = 1'b0;
+      foreach (driver[p]) if (!driver[p].idle() || !monitor[p].idle()) busy = 1'b1;
+      if (!busy && scoreboard.outstanding() == 0) break;
+      cycles(16);
+    end
+    if (cycle_count - start >= limit) begin
+      fail($sformatf(
+           "drain: %0d frames still outstanding after %0d cycles", scoreboard.outstanding(), limit
+           ));
+    end
+    cycles(200);
+  endtask
+
+  // counters against the model
+  task check_counters(bit [9:0] ports = 10'h3FF, bit [79:0] queues = '1);
+    port_counts_t  expected_ports [ NumPorts];
+    queue_counts_t expected_queues[NumQueues];
+    scoreboard.final_check(expected_ports, expected_queues);
+    $display("frames dropped by admission %0d, lossless %0d", scoreboard.admission_drops,
+             scoreboard.lossless_drops);
+    foreach (expected_ports[p]) begin
+      if (!ports[p]) continue;
+      check_counter(port_reg(p, PortRxFrames), expected_ports[p].rx_frames,
+                    expected_ports[p].rx_frames + scoreboard.resync_frames[p], "RX_FRAMES", p);
+      check_counter(port_reg(p, PortRxBytes),
+                    expected_ports[p].rx_bytes - scoreboard.oversize_excess[p],
+                    expected_ports[p].rx_bytes + scoreboard.resync_bytes[p], "RX_BYTES", p);
+      check_counter(port_reg(p, PortRxErrors), expected_ports[p].rx_errors,
+                    expected_ports[p].rx_errors, "RX_ERRORS", p);
+      check_counter(port_reg(p, PortRxDrops), expected_ports[p].rx_drops,
+                    expected_ports[p].rx_drops + expected_ports[p].rx_drops_extra, "RX_DROPS", p);
+      check_counter(port_reg(p, PortTxFrames), expected_ports[p].tx_frames,
+                    expected_ports[p].tx_frames, "TX_FRAMES", p);
+      check_counter(port_reg(p, PortTxBytes), expected_ports[p].tx_bytes,
+                    expected_ports[p].tx_bytes, "TX_BYTES", p);
+    end
+    foreach (expected_queues[q]) begin
+      if (!queues[q]) continue;
+      check_counter(queue_reg(q, QueueEnqFrames), expected_queues[q].enq_frames,
+                    expected_queues[q].enq_frames, "ENQ_FRAMES", q);
+      check_counter(queue_reg(q, QueueDeqFrames), expected_queues[q].deq_frames,
+                    expected_queues[q].deq_frames, "DEQ_FRAMES", q);
+      check_counter(queue_reg(q, QueueDropFrames), expected_queues[q].drop_frames,
+                    expected_queues[q].drop_frames + expected_queues[q].drop_frames_extra,
+                    "DROP_FRAMES", q);
+      check_counter(queue_reg(q, QueueEnqBytes), expected_queues[q].enq_bytes,
+                    expected_queues[q].enq_bytes, "ENQ_BYTES", q);
+    end
+  endtask
+
+  task check_counter(bit [15:0] addr, longint low, longint high, string name, int index);
+    longint unsigned value;
+    apb.read_counter(addr, value);
+    if (value < low || value > high) begin
+      if (low == high) fail($sformatf("%s[%0d] reads %0d, expected %0d", name, index, value, low));
+      else fail($sformatf("%s[%0d] reads %0d, expected %0d to %0d", name, index, value, low, high));
+    end
+  endtask
+
+  // residence-time histogram against the stamps of the frames sent
+  task check_histogram();
+    bit [31:0] value;
+    for (int c = 0; c < NumPrios; c++) begin
+      for (int b = 0; b < 16; b++) begin
+        apb.reg_read(RegHistBase + 16'(c * 'h40 + 4 * b), value);
+        if (value != (hist_en ? 32'(scoreboard.histogram[c][b]) : 32'd0)) begin
+          fail($sformatf(
+               "histogram bin %0d of class %0d reads %0d, expected %0d",
+               b,
+               c,
+               value,
+               hist_en ? scoreboard.histogram[c][b] : 0
+               ));
+        end
+      end
+    end
+  endtask
+
+  // buffer empty: every cell free and nothing charged
+  task check_empty(bit [79:0] queues = '1);
+    expect_reg(RegFreeCells, NumCells, 32'h7FFF, "FREE_CELLS");
+    expect_reg(RegChargedCells, 0, 32'h7FFF, "CHARGED_CELLS");
+    for (int q = 0; q < NumQueues; q++) begin
+      if (queues[q]) begin
+        expect_reg(queue_reg(q, QueueDepth), 0, 32'h7FFF, $sformatf("QUEUE_DEPTH[%0d]", q));
+        expect_reg(queue_reg(q, QueueFrames), 0, 32'hFFFF, $sformatf("QUEUE_FRAMES[%0d]", q));
+      end
+    end
+  endtask
+
+  function bit [79:0] queues_of(bit [9:0] ports);
+    bit [79:0] mask;
+    mask = '0;
+    for (int q = 0; q < NumQueues; q++) mask[q] = ports[q/NumPrios];
+    return mask;
+  endfunction
+
+  task read_cross_times();
+    bit [31:0] value;
+    for (int p = 0; p < NumPorts; p++) begin
+      apb.reg_read(RegCrossTime + 16'(4 * p), value);
+      last_cross_time[p] = value[15:0];
+    end
+  endtask
+
+  task finish();
+    coverage.report();
+    $display("cycles %0d, register accesses %0d", cycle_count, apb.accesses);
+    $display("residence stamps checked %0d, bounds checked %0d, frames delivered %0d",
+             scoreboard.tuser_checked, scoreboard.bound_checked, scoreboard.delivered_frames);
+    if (error_count == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", error_count);
+    $finish;
+  endtask
+endclass

@@ -1,0 +1,666 @@
+class lub_egress_record;
+  int port;
+  int queue;
+  int id;
+  int length;
+  bit lossless;
+  longint present_cycle;
+  longint end_cycle;
+  longint in_cycle;
+endclass
+
+typedef struct {
+  longint rx_frames;
+  longint rx_bytes;
+  longint rx_errors;
+  longint rx_drops;
+  longint rx_drops_extra;
+  longint tx_frames;
+  longint tx_bytes;
+} port_counts_t;
+
+typedef struct {
+  longint enq_frames;
+  longint deq_frames;
+  longint drop_frames;
+  longint drop_frames_extra;
+  longint enq_bytes;
+} queue_counts_t;
+
+class lub_scoreboard;
+  lub_model model;
+  lub_coverage coverage;
+
+  lub_frame sent[int];
+  lub_frame active[int];
+  lub_frame pending[$];
+  bit window_open;
+
+  // order checks
+  int expected[int][$];
+  int last_queue_arrival[int];
+  int last_flow_arrival[longint];
+
+  // egress history per port
+  lub_egress_record history[NumPorts][$];
+  longint pause_cycle[NumPorts][$];
+  bit [7:0] pause_value[NumPorts][$];
+
+  // residence and checks
+  bit bound_check;
+  int bound_checked;
+  int bound_worst_margin;
+  int tuser_checked;
+  longint delivered_frames;
+  longint delivered_bytes[NumPorts];
+  longint queue_bytes[NumQueues];
+  longint queue_frames[NumQueues];
+  int lossless_drops;
+  int admission_drops;
+  int resync_frames[NumPorts];
+  longint resync_bytes[NumPorts];
+  longint oversize_excess[NumPorts];
+  int bad_frames[NumPorts];
+
+  longint histogram[NumPrios][16];
+
+  // first era whose counters are compared
+  int count_era;
+
+  // byte logs for the throughput windows
+  bit log_rates;
+  int offered_port[$];
+  int offered_bytes[$];
+  longint offered_cycle[$];
+  int sent_port[$];
+  int sent_queue[$];
+  int sent_bytes[$];
+  longint sent_cycle[$];
+
+  function new(lub_model model, lub_coverage coverage);
+    this.model = model;
+    this.coverage = coverage;
+    bound_check = 1'b1;
+    bound_worst_margin = 1 << 30;
+    foreach (pause_cycle[p]) begin
+      pause_cycle[p].push_back(0);
+      pause_value[p].push_back(8'h00);
+    end
+    clear_statistics();
+  endfunction
+
+  function void clear_statistics();
+    delivered_frames = 0;
+    foreach (delivered_bytes[p]) delivered_bytes[p] = 0;
+    foreach (queue_bytes[q]) begin
+      queue_bytes[q]  = 0;
+      queue_frames[q] = 0;
+    end
+  endfunction
+
+  // ingress side
+  function void frame_started(lub_frame frame);
+    model.epochs_now(frame.epochs);
+    active[frame.id] = frame;
+  endfunction
+
+  function void frame_ended(lub_frame frame);
+    active.delete(frame.id);
+    sent[frame.id] = frame;
+    if (frame.cut) return;
+    if (window_open) pending.push_back(frame);
+    else process(frame);
+  endfunction
+
+  function void process(lub_frame frame);
+    lub_model_frame result;
+    byte unsigned bytes[$];
+    int key;
+    frame.presented(bytes);
+    result = model.ingress(
+        frame.id,
+        frame.port,
+        frame.bytes_per_beat,
+        frame.keeps,
+        bytes,
+        frame.tuser,
+        frame.epochs,
+        frame.first_cycle,
+        frame.last_cycle,
+        frame.resync
+    );
+    if (!frame.resync) coverage.sample_frame(frame);
+    if (result.verdict == VERDICT_DROP) begin
+      coverage.sample_drop(result.drop);
+      return;
+    end
+    if (log_rates) begin
+      foreach (result.outcomes[0].queues[i]) begin
+        offered_port.push_back(result.outcomes[0].queues[i] / NumPrios);
+        offered_bytes.push_back(result.length);
+        offered_cycle.push_back(frame.last_cycle);
+      end
+    end
+    if (result.outcomes.size() == 1 && result.verdict == VERDICT_ADMIT && !model.held(
+            result.outcomes[0]
+        )) begin
+      foreach (result.outcomes[0].queues[i]) begin
+        key = frame.port * 128 + result.outcomes[0].queues[i];
+        expected[key].push_back(frame.id);
+      end
+    end
+  endfunction
+
+  // commit window: frames that begin in it may take either epoch
+  function void open_window();
+    window_open = 1'b1;
+    model.commit_window = 1'b1;
+  endfunction
+
+  function void close_window(bit accepted);
+    int old_epoch;
+    model.commit_window = 1'b0;
+    window_open = 1'b0;
+    if (accepted) model.commit_accept();
+    else begin
+      old_epoch = model.epoch;
+      foreach (active[id]) prune(active[id], old_epoch);
+      foreach (pending[i]) prune(pending[i], old_epoch);
+    end
+    while (pending.size() > 0) process(pending.pop_front());
+  endfunction
+
+  function void prune(lub_frame frame, int keep_epoch);
+    int kept[$];
+    foreach (frame.epochs[i]) if (frame.epochs[i] == keep_epoch) kept.push_back(keep_epoch);
+    if (kept.size() == 0) kept.push_back(keep_epoch);
+    frame.epochs = kept;
+  endfunction
+
+  // a core reset loses every frame in flight
+  function void core_reset();
+    foreach (active[id]) active[id].cut = 1'b1;
+    while (pending.size() > 0) process(pending.pop_front());
+    window_open = 1'b0;
+    expected.delete();
+    last_queue_arrival.delete();
+    last_flow_arrival.delete();
+    foreach (history[p]) history[p].delete();
+    foreach (histogram[c, b]) histogram[c][b] = 0;
+    model.core_reset();
+    count_era = model.reset_era;
+  endfunction
+
+  // pause history
+  function void pause_changed(int port, bit [7:0] value, longint cycle);
+    pause_cycle[port].push_back(cycle);
+    pause_value[port].push_back(value);
+    if (pause_cycle[port].size() > 256) begin
+      void'(pause_cycle[port].pop_front());
+      void'(pause_value[port].pop_front());
+    end
+  endfunction
+
+  function bit paused_throughout(int port, int prio, longint from, longint to);
+    bit [7:0] value;
+    int start;
+    if (to < from) return 1'b0;
+    start = 0;
+    for (int i = 0; i < pause_cycle[port].size(); i++) if (pause_cycle[port][i] <= from) start = i;
+    value = pause_value[port][start];
+    if (!value[prio]) return 1'b0;
+    for (int i = start + 1; i < pause_cycle[port].size(); i++) begin
+      if (pause_cycle[port][i] > to) break;
+      if (!pause_value[port][i][prio]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function bit paused_during(int port, longint from, longint to);
+    for (int i = 0; i < pause_cycle[port].size(); i++) begin
+      if (pause_cycle[port][i] >= from && pause_cycle[port][i] <= to) return 1'b1;
+    end
+    for (int i = pause_cycle[port].size() - 1; i >= 0; i--) begin
+      if (pause_cycle[port][i] <= from) return pause_value[port][i] != 0;
+    end
+    return 1'b0;
+  endfunction
+
+  // egress side
+  function void egress(int port, byte unsigned data[$], bit [15:0] tuser, longint present_cycle,
+                       longint end_cycle, bit backpressure);
+    int id;
+    lub_frame frame;
+    lub_model_frame result;
+    lub_outcome outcome;
+    int queue;
+    int key;
+    longint flow_key;
+    longint residence;
+    lub_egress_record record;
+    lub_egress_record previous;
+    bit held;
+    bit chosen_in_order;
+
+    if (data.size() < 12) begin
+      fail($sformatf("port %0d sent a frame of %0d bytes, too short to identify", port, data.size()
+           ));
+      return;
+    end
+    id = {data[8], data[9], data[10], data[11]};
+    if (!model.frames.exists(id)) begin
+      // a frame still in the commit window is classified now
+      foreach (pending[i]) begin
+        if (pending[i].id == id) begin
+          process(pending[i]);
+          pending.delete(i);
+          break;
+        end
+      end
+    end
+    if (!sent.exists(id) || !model.frames.exists(id)) begin
+      if (sent.exists(id) && sent[id].cut) begin
+        fail($sformatf("port %0d sent frame %0d, which a core reset cut at ingress", port, id));
+      end else begin
+        fail($sformatf("port %0d sent unknown frame id %0d", port, id));
+      end
+      return;
+    end
+    frame  = sent[id];
+    result = model.frames[id];
+    if (result.reset_era != model.reset_era) begin
+      fail($sformatf("port %0d sent frame %0d from before a core reset", port, id));
+      return;
+    end
+    if (result.verdict == VERDICT_DROP) begin
+      fail($sformatf(
+           "port %0d sent %s, which should be dropped (%s %s)",
+           port,
+           frame.describe(),
+           result.status.name(),
+           result.drop.name()
+           ));
+      return;
+    end
+
+    // payload
+    if (data.size() != frame.data.size()) begin
+      fail($sformatf("port %0d sent %s with %0d bytes", port, frame.describe(), data.size()));
+    end else begin
+      foreach (data[i]) begin
+        if (data[i] != frame.data[i]) begin
+          fail($sformatf(
+               "port %0d sent %s with byte %0d = %h, expected %h",
+               port,
+               frame.describe(),
+               i,
+               data[i],
+               frame.data[i]
+               ));
+          break;
+        end
+      end
+    end
+
+    // port and queue; of two epochs' queues on this port, the one that keeps the order
+    outcome = null;
+    queue = -1;
+    chosen_in_order = 1'b0;
+    foreach (result.outcomes[i]) begin
+      if (result.outcomes[i].drop != DROP_NONE) continue;
+      foreach (result.outcomes[i].queues[j]) begin
+        int candidate;
+        bit in_order;
+        candidate = result.outcomes[i].queues[j];
+        if (candidate / NumPrios != port) continue;
+        key = frame.port * 128 + candidate;
+        in_order = !last_queue_arrival.exists(key) || last_queue_arrival[key] < result.arrival ||
+            model.held(result.outcomes[i]);
+        if (outcome == null || (in_order && !chosen_in_order)) begin
+          outcome = result.outcomes[i];
+          queue = candidate;
+          chosen_in_order = in_order;
+        end
+      end
+    end
+    if (outcome == null) begin
+      fail($sformatf("port %0d sent %s, which goes to no queue of that port", port, frame.describe()
+           ));
+      return;
+    end
+    if (result.sent_queues.exists(queue)) begin
+      fail($sformatf("port %0d sent %s twice", port, frame.describe()));
+      return;
+    end
+    result.sent_queues[queue] = 1'b1;
+    if (result.flushed.exists(queue)) begin
+      fail($sformatf(
+           "port %0d sent %s after its queue %0d was flushed", port, frame.describe(), queue));
+    end
+
+    // order per ingress port and queue, except for frames a remap hold may have kept back
+    key  = frame.port * 128 + queue;
+    held = model.held(outcome);
+    if (!held && last_queue_arrival.exists(key) && result.arrival <= last_queue_arrival[key]) begin
+      fail($sformatf(
+           "port %0d sent %s out of order in queue %0d (arrival %0d after %0d)",
+           port,
+           frame.describe(),
+           queue,
+           result.arrival,
+           last_queue_arrival[key]
+           ));
+    end
+    if (!held) last_queue_arrival[key] = result.arrival;
+    if (expected.exists(key) && !held) begin
+      while (expected[key].size() > 0 && model.frames[expected[key][0]].arrival < result.arrival) begin
+        int missing;
+        missing = expected[key].pop_front();
+        if (!model.frames[missing].flushed.exists(queue)) begin
+          fail($sformatf(
+               "queue %0d lost or reordered frame %0d of port %0d before frame %0d",
+               queue,
+               missing,
+               frame.port,
+               id
+               ));
+        end
+      end
+      if (expected[key].size() > 0 && expected[key][0] == id) void'(expected[key].pop_front());
+    end
+
+    // order per flow
+    flow_key = (longint'(port) << 40) | (longint'(frame.port) << 24) | longint'(outcome.key);
+    if (last_flow_arrival.exists(flow_key) && result.arrival <= last_flow_arrival[flow_key]) begin
+      fail($sformatf("port %0d sent %s out of flow order", port, frame.describe()));
+    end
+    last_flow_arrival[flow_key] = result.arrival;
+
+    // residence stamp
+    residence = present_cycle - frame.last_cycle;
+    if (residence > 65535) residence = 65535;
+    tuser_checked++;
+    if (tuser != 16'(residence)) begin
+      fail($sformatf(
+           "port %0d sent %s with residence %0d, measured %0d",
+           port,
+           frame.describe(),
+           tuser,
+           residence
+           ));
+    end
+
+    // pause: the frame must have started at a time its priority was not paused
+    previous = history[port].size() > 0 ? history[port][$] : null;
+    if (paused_throughout(
+            port,
+            queue % NumPrios,
+            previous != null ? previous.present_cycle - 40 : present_cycle - 200,
+            present_cycle - 2
+        )) begin
+      fail($sformatf(
+           "port %0d started %s of priority %0d while it was paused",
+           port,
+           frame.describe(),
+           queue % NumPrios
+           ));
+    end
+
+    record = new();
+    record.port = port;
+    record.queue = queue;
+    record.id = id;
+    record.length = data.size();
+    record.lossless = outcome.lossless;
+    record.present_cycle = present_cycle;
+    record.end_cycle = end_cycle;
+    record.in_cycle = frame.last_cycle;
+
+    // residence bound of a lossless frame
+    if (outcome.lossless && model.strict[queue] && !held && bound_check && !backpressure &&
+        !paused_during(
+            port, frame.last_cycle, present_cycle
+        )) begin
+      check_bound(record);
+    end
+    history[port].push_back(record);
+    if (history[port].size() > 64) void'(history[port].pop_front());
+
+    // histogram bin of the reported residence time
+    begin
+      int width;
+      int bin;
+      width = model.hist_bin_width == 0 ? 1 : model.hist_bin_width;
+      bin   = tuser / width;
+      histogram[outcome.entry.cls][bin>15?15 : bin]++;
+    end
+
+    // statistics and release
+    if (log_rates) begin
+      sent_port.push_back(port);
+      sent_queue.push_back(queue);
+      sent_bytes.push_back(data.size());
+      sent_cycle.push_back(present_cycle);
+    end
+    result.delivered_copies++;
+    delivered_frames++;
+    delivered_bytes[port] += data.size();
+    queue_bytes[queue] += data.size();
+    queue_frames[queue]++;
+    coverage.sample_egress(port, queue, outcome.lossless, outcome.entry.kind == KIND_MULTICAST);
+    if (result.delivered_copies + result.flushed.size() >= result.copies_left)
+      model.release_frame(result);
+  endfunction
+
+  function void check_bound(lub_egress_record record);
+    int ahead[$];
+    int lower;
+    int bound;
+    longint residence;
+    lower = 0;
+    for (int i = 0; i < history[record.port].size(); i++) begin
+      lub_egress_record other;
+      other = history[record.port][i];
+      if (other.end_cycle >= record.in_cycle) begin
+        if (other.lossless) ahead.push_back(other.length);
+        else if (other.length > lower) lower = other.length;
+      end
+    end
+    bound = model.residence_bound(record.port, ahead, lower);
+    residence = record.present_cycle - record.in_cycle;
+    bound_checked++;
+    if (bound - residence < bound_worst_margin) bound_worst_margin = bound - residence;
+    if (residence > bound) begin
+      fail($sformatf(
+           "port %0d sent lossless frame %0d (%0d bytes) after %0d cycles, bound %0d",
+           record.port,
+           record.id,
+           record.length,
+           residence,
+           bound
+           ));
+    end
+  endfunction
+
+  // delivered over offered bytes of a port in a window
+  function real window_ratio(int port, longint from, longint to, output longint offered,
+                             output longint sent);
+    offered = 0;
+    sent = 0;
+    foreach (offered_port[i]) begin
+      if (offered_port[i] == port && offered_cycle[i] >= from && offered_cycle[i] < to) begin
+        offered += offered_bytes[i];
+      end
+    end
+    foreach (sent_port[i]) begin
+      if (sent_port[i] == port && sent_cycle[i] >= from && sent_cycle[i] < to)
+        sent += sent_bytes[i];
+    end
+    return offered == 0 ? 0.0 : real'(sent) / real'(offered);
+  endfunction
+
+  // frames of a queue flushed by a drain or a disabled queue
+  function void flush_queue(int queue);
+    foreach (model.frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.reset_era != model.reset_era || result.verdict == VERDICT_DROP) continue;
+      foreach (result.outcomes[i]) begin
+        foreach (result.outcomes[i].queues[j]) begin
+          if (result.outcomes[i].queues[j] == queue && result.delivered_copies < result.copies_left &&
+              !result.flushed.exists(
+                  queue
+              )) begin
+            result.flushed[queue] = 1'b1;
+            if (result.delivered_copies + result.flushed.size() >= result.copies_left) begin
+              model.release_frame(result);
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // frames for these queues that ended by a cycle and have not left them
+  function int pending_before(int queues[$], longint cycle);
+    int count;
+    count = 0;
+    foreach (model.frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.reset_era != model.reset_era || result.verdict == VERDICT_DROP) continue;
+      if (result.last_cycle > cycle) continue;
+      foreach (result.outcomes[i]) begin
+        foreach (result.outcomes[i].queues[j]) begin
+          int queue;
+          queue = result.outcomes[i].queues[j];
+          if (queue inside {queues} && !result.sent_queues.exists(
+                  queue
+              ) && !result.flushed.exists(
+                  queue
+              )) begin
+            count++;
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // frames still expected somewhere
+  function int outstanding();
+    int count;
+    count = active.size() + pending.size();
+    foreach (model.frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.reset_era == model.reset_era && result.verdict == VERDICT_ADMIT &&
+          result.delivered_copies + result.flushed.size() < result.copies_left) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // every frame accounted for, and the expected counters
+  function void final_check(ref port_counts_t ports[NumPorts], ref queue_counts_t queues[NumQueues],
+                            input bit quiet = 0);
+    foreach (ports[p]) ports[p] = '{default: 0};
+    foreach (queues[q]) queues[q] = '{default: 0};
+    lossless_drops  = 0;
+    admission_drops = 0;
+    foreach (resync_frames[p]) begin
+      resync_frames[p] = 0;
+      resync_bytes[p] = 0;
+      oversize_excess[p] = 0;
+      bad_frames[p] = 0;
+    end
+    foreach (model.frames[id]) begin
+      lub_model_frame result;
+      lub_outcome outcome;
+      bit dropped;
+      result = model.frames[id];
+      if (result.reset_era != count_era) continue;
+      if (result.status == FRAME_RESYNC) begin
+        ports[result.port].rx_errors++;
+        resync_frames[result.port]++;
+        resync_bytes[result.port] += result.length;
+        continue;
+      end
+      if (result.status == FRAME_OVERSIZE) oversize_excess[result.port] += result.length - MaxFrame;
+      if (result.status == FRAME_TKEEP) oversize_excess[result.port] += result.length;
+      ports[result.port].rx_frames++;
+      ports[result.port].rx_bytes += result.length;
+      if (result.status != FRAME_OK) begin
+        ports[result.port].rx_errors++;
+        bad_frames[result.port]++;
+
+        // which bad frames reach admission is open, so each may or may not count as a drop
+        ports[result.port].rx_drops_extra++;
+        if (result.status == FRAME_TKEEP) begin
+          // a tkeep fault can hide header bytes, so any queue of the direction may be named
+          for (int q = 0; q < NumQueues; q++) begin
+            if (is_ru(result.port) == (q >= 64)) queues[q].drop_frames_extra++;
+          end
+        end else begin
+          foreach (result.outcomes[i]) begin
+            if (result.outcomes[i].drop == DROP_NONE) begin
+              queues[result.outcomes[i].charge_queue].drop_frames_extra++;
+            end
+          end
+        end
+        continue;
+      end
+      if (result.verdict == VERDICT_DROP) begin
+        ports[result.port].rx_drops++;
+
+        // a classification drop may be counted against the unicast queue its entry names
+        if (result.outcomes.size() > 0 && result.outcomes[0].entry.kind == KIND_UNICAST &&
+            result.outcomes[0].entry.dest < NumQueues) begin
+          queues[result.outcomes[0].entry.dest].drop_frames_extra++;
+        end
+        continue;
+      end
+      dropped = result.delivered_copies == 0 && result.flushed.size() == 0;
+      outcome = model.charged_outcome(result);
+      if (dropped) begin
+        if (result.verdict == VERDICT_ADMIT && !quiet) begin
+          fail($sformatf("frame %0d of port %0d was never sent", id, result.port));
+        end
+        ports[result.port].rx_drops++;
+        admission_drops++;
+        if (outcome != null) begin
+          queues[outcome.charge_queue].drop_frames++;
+          if (outcome.lossless) lossless_drops++;
+        end
+        continue;
+      end
+      if (result.delivered_copies + result.flushed.size() < result.copies_left &&
+          result.verdict == VERDICT_ADMIT && !quiet) begin
+        fail($sformatf(
+             "frame %0d of port %0d sent %0d of %0d copies",
+             id,
+             result.port,
+             result.delivered_copies,
+             result.copies_left
+             ));
+      end
+      foreach (result.sent_queues[queue]) begin
+        queues[queue].enq_frames++;
+        queues[queue].deq_frames++;
+        if (outcome.entry.kind == KIND_UNICAST) queues[queue].enq_bytes += result.length;
+        ports[queue/NumPrios].tx_frames++;
+        ports[queue/NumPrios].tx_bytes += result.length;
+      end
+      foreach (result.flushed[queue]) begin
+        queues[queue].enq_frames++;
+        queues[queue].deq_frames++;
+        if (outcome.entry.kind == KIND_UNICAST) queues[queue].enq_bytes += result.length;
+      end
+
+      // a multicast frame counts its bytes once, in the queue it is charged to
+      if (outcome.entry.kind == KIND_MULTICAST)
+        queues[outcome.charge_queue].enq_bytes += result.length;
+    end
+  endfunction
+endclass

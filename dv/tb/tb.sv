@@ -1,0 +1,207 @@
+`timescale 1ns / 1ps
+
+module tb #(
+    parameter bit MCAST_EN  = 1'b1,
+    parameter bit SHAPER_EN = 1'b1,
+    parameter bit HIST_EN   = 1'b1
+);
+  import lub_model_pkg::*;
+  import lub_tb_pkg::*;
+
+  localparam int RuBytes = 8;
+  localparam int DuBytes = 64;
+
+  logic clk;
+  logic pclk;
+
+  initial begin
+    clk  = 1'b0;
+    pclk = 1'b0;
+  end
+
+  always #1.25 clk = ~clk;
+  always #3.5 pclk = ~pclk;
+
+  always @(negedge clk) cycle_count <= cycle_count + 1;
+
+  lub_ctrl_if ctrl (.clk(clk));
+  lub_apb_if apb (.pclk(pclk));
+  lub_port_if port[NumPorts] (
+      .clk  (clk),
+      .rst_n(ctrl.rst_n)
+  );
+
+  // top-level buses
+  logic [NumRu-1:0][8*RuBytes-1:0] ru_s_tdata;
+  logic [NumRu-1:0][RuBytes-1:0] ru_s_tkeep;
+  logic [NumRu-1:0] ru_s_tlast;
+  logic [NumRu-1:0] ru_s_tuser;
+  logic [NumRu-1:0] ru_s_tvalid;
+  logic [NumRu-1:0] ru_s_tready;
+  logic [NumRu-1:0][8*RuBytes-1:0] ru_m_tdata;
+  logic [NumRu-1:0][RuBytes-1:0] ru_m_tkeep;
+  logic [NumRu-1:0] ru_m_tlast;
+  logic [NumRu-1:0][15:0] ru_m_tuser;
+  logic [NumRu-1:0] ru_m_tvalid;
+  logic [NumRu-1:0] ru_m_tready;
+  logic [NumRu-1:0][7:0] ru_pause;
+  logic [NumRu-1:0][7:0] ru_xoff;
+  logic [1:0][8*DuBytes-1:0] du_s_tdata;
+  logic [1:0][DuBytes-1:0] du_s_tkeep;
+  logic [1:0] du_s_tlast;
+  logic [1:0] du_s_tuser;
+  logic [1:0] du_s_tvalid;
+  logic [1:0] du_s_tready;
+  logic [1:0][8*DuBytes-1:0] du_m_tdata;
+  logic [1:0][DuBytes-1:0] du_m_tkeep;
+  logic [1:0] du_m_tlast;
+  logic [1:0][15:0] du_m_tuser;
+  logic [1:0] du_m_tvalid;
+  logic [1:0] du_m_tready;
+  logic [1:0][7:0] du_pause;
+  logic [1:0][7:0] du_xoff;
+
+  for (genvar p = 0; p < NumRu; p++) begin : g_ru
+    assign ru_s_tdata[p] = port[p].s_tdata[8*RuBytes-1:0];
+    assign ru_s_tkeep[p] = port[p].s_tkeep[RuBytes-1:0];
+    assign ru_s_tlast[p] = port[p].s_tlast;
+    assign ru_s_tuser[p] = port[p].s_tuser;
+    assign ru_s_tvalid[p] = port[p].s_tvalid;
+    assign port[p].s_tready = ru_s_tready[p];
+    assign port[p].m_tdata = {{(8 * (DuBytes - RuBytes)) {1'b0}}, ru_m_tdata[p]};
+    assign port[p].m_tkeep = {{(DuBytes - RuBytes) {1'b0}}, ru_m_tkeep[p]};
+    assign port[p].m_tlast = ru_m_tlast[p];
+    assign port[p].m_tuser = ru_m_tuser[p];
+    assign port[p].m_tvalid = ru_m_tvalid[p];
+    assign ru_m_tready[p] = port[p].m_tready;
+    assign ru_pause[p] = port[p].pause;
+    assign port[p].xoff = ru_xoff[p];
+  end
+
+  for (genvar d = 0; d < 2; d++) begin : g_du
+    assign du_s_tdata[d] = port[NumRu+d].s_tdata;
+    assign du_s_tkeep[d] = port[NumRu+d].s_tkeep;
+    assign du_s_tlast[d] = port[NumRu+d].s_tlast;
+    assign du_s_tuser[d] = port[NumRu+d].s_tuser;
+    assign du_s_tvalid[d] = port[NumRu+d].s_tvalid;
+    assign port[NumRu+d].s_tready = du_s_tready[d];
+    assign port[NumRu+d].m_tdata = du_m_tdata[d];
+    assign port[NumRu+d].m_tkeep = du_m_tkeep[d];
+    assign port[NumRu+d].m_tlast = du_m_tlast[d];
+    assign port[NumRu+d].m_tuser = du_m_tuser[d];
+    assign port[NumRu+d].m_tvalid = du_m_tvalid[d];
+    assign du_m_tready[d] = port[NumRu+d].m_tready;
+    assign du_pause[d] = port[NumRu+d].pause;
+    assign port[NumRu+d].xoff = du_xoff[d];
+  end
+
+  lub_top #(
+      .MCAST_EN (MCAST_EN),
+      .SHAPER_EN(SHAPER_EN),
+      .HIST_EN  (HIST_EN)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (ctrl.rst_n),
+      .ru_s_tdata_i (ru_s_tdata),
+      .ru_s_tkeep_i (ru_s_tkeep),
+      .ru_s_tlast_i (ru_s_tlast),
+      .ru_s_tuser_i (ru_s_tuser),
+      .ru_s_tvalid_i(ru_s_tvalid),
+      .ru_s_tready_o(ru_s_tready),
+      .ru_m_tdata_o (ru_m_tdata),
+      .ru_m_tkeep_o (ru_m_tkeep),
+      .ru_m_tlast_o (ru_m_tlast),
+      .ru_m_tuser_o (ru_m_tuser),
+      .ru_m_tvalid_o(ru_m_tvalid),
+      .ru_m_tready_i(ru_m_tready),
+      .ru_pause_i   (ru_pause),
+      .ru_xoff_o    (ru_xoff),
+      .du_s_tdata_i (du_s_tdata),
+      .du_s_tkeep_i (du_s_tkeep),
+      .du_s_tlast_i (du_s_tlast),
+      .du_s_tuser_i (du_s_tuser),
+      .du_s_tvalid_i(du_s_tvalid),
+      .du_s_tready_o(du_s_tready),
+      .du_m_tdata_o (du_m_tdata),
+      .du_m_tkeep_o (du_m_tkeep),
+      .du_m_tlast_o (du_m_tlast),
+      .du_m_tuser_o (du_m_tuser),
+      .du_m_tvalid_o(du_m_tvalid),
+      .du_m_tready_i(du_m_tready),
+      .du_pause_i   (du_pause),
+      .du_xoff_o    (du_xoff),
+      .pclk_i       (pclk),
+      .presetn_i    (apb.presetn),
+      .psel_i       (apb.psel),
+      .penable_i    (apb.penable),
+      .pwrite_i     (apb.pwrite),
+      .paddr_i      (apb.paddr),
+      .pwdata_i     (apb.pwdata),
+      .pstrb_i      (apb.pstrb),
+      .pprot_i      (apb.pprot),
+      .pready_o     (apb.pready),
+      .prdata_o     (apb.prdata),
+      .pslverr_o    (apb.pslverr),
+      .irq_o        (apb.irq)
+  );
+
+  // port rules seen from outside
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check
+    ingress_closed_in_reset_a :
+    assert property (@(posedge clk) disable iff (cycle_count < 4) !ctrl.rst_n |-> !port[p].s_tready)
+    else fail($sformatf("port %0d ingress ready in core reset", p));
+
+    egress_held_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n)
+        port[p].m_tvalid && !port[p].m_tready |=> port[p].m_tvalid && $stable(
+        port[p].m_tdata
+    ) && $stable(
+        port[p].m_tkeep
+    ) && $stable(
+        port[p].m_tlast
+    ))
+    else fail($sformatf("port %0d egress beat changed before it was taken", p));
+
+    egress_known_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].m_tvalid))
+    else fail($sformatf("port %0d egress tvalid unknown", p));
+
+    xoff_known_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].xoff))
+    else fail($sformatf("port %0d xoff unknown", p));
+  end
+
+  apb_held_a :
+  assert property (@(posedge pclk) disable iff (!apb.presetn) apb.psel && apb.penable |-> !$isunknown(
+      apb.pready
+  ))
+  else fail("PREADY unknown in an access");
+
+  lub_env  env;
+  lub_test test;
+  string   name;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke_ul";
+    env = new(MCAST_EN, SHAPER_EN, HIST_EN);
+    env.test_name = name;
+    env.ctrl_vif = ctrl;
+    env.apb_vif = apb;
+    env.port_vif[0] = port[0];
+    env.port_vif[1] = port[1];
+    env.port_vif[2] = port[2];
+    env.port_vif[3] = port[3];
+    env.port_vif[4] = port[4];
+    env.port_vif[5] = port[5];
+    env.port_vif[6] = port[6];
+    env.port_vif[7] = port[7];
+    env.port_vif[8] = port[8];
+    env.port_vif[9] = port[9];
+    env.build();
+    test = make_test(name, env);
+    if (test == null) $fatal(1, "unknown test %s", name);
+    $display("running %s, multicast %0d shaper %0d histogram %0d", name, MCAST_EN, SHAPER_EN,
+             HIST_EN);
+    test.run();
+  end
+endmodule
