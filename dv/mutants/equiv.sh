@@ -18,8 +18,9 @@ cp -r "$root/rtl/." "$work/gold/"
 cp -r "$root/rtl/." "$work/gate/"
 OLD="$old" NEW="$new" awk -v at="$line" '
   FNR == at {
-    text = $0; sub(/^[ \t]+/, "", text)
-    if (text != ENVIRON["OLD"]) { exit 3 }
+    text = $0; sub(/^[ \t]+/, "", text); gsub(/[ \t]+/, " ", text)
+    want = ENVIRON["OLD"]; gsub(/[ \t]+/, " ", want)
+    if (text != want) { exit 3 }
     indent = $0; sub(/[^ ].*/, "", indent); $0 = indent ENVIRON["NEW"]
   }
   { print }' "$root/$file" > "$work/gate/${file#rtl/}"

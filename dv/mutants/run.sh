@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Applies each row of mutants.tsv to its own copy of the tree under build/mutants/
-# and runs the row's test there. Only a failing test kills a mutant.
+# and runs the row's test there. Only a failing test kills a mutant. The old text
+# of a row is matched with runs of blanks taken as one.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -22,8 +23,9 @@ run_one() {
   # the row's line, or the one line that still holds its text
   local target
   target=$(OLD="$old" awk -v at="$line" '
-    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]*(\/\/.*)?$/, "", text) }
-    text == ENVIRON["OLD"] { hits[++n] = FNR }
+    BEGIN { want = ENVIRON["OLD"]; gsub(/[ \t]+/, " ", want) }
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]*(\/\/.*)?$/, "", text); gsub(/[ \t]+/, " ", text) }
+    text == want { hits[++n] = FNR }
     END { for (i = 1; i <= n; i++) if (hits[i] == at) { print at; exit } print n == 1 ? hits[1] : n ? "several" : "gone" }
   ' "$copy/$file" 2> /dev/null)
   case "$target" in
