@@ -70,6 +70,16 @@ Every unit boundary is a valid and ready handshake, or an event that the receive
 * lub_sched presents a selection for a queue whose head is valid in the same cycle. The read engine accepts at most one selection per cycle per direction and pops that queue's head in the same cycle.
 * The allocator's free count and the queue managers' held counts are registered with the same timing, so the free cells and the cells held by the two directions add up to 16,384 in every cycle, which the top level asserts.
 
+Unit notes
+----------
+
+* The allocator keeps the free rows of each bank as a ring in the bank's free-link memory, with a head, a count and an unused watermark, instead of a list threaded through next links. A ring has no read-to-address loop, so a single free list per bank refills its prefetch cache at one pointer per cycle. Each bank has a store of sixteen entries, eight of which are the prefetch cache and eight hold freed pointers waiting for the link memory.
+* Writes are steered to the idle bank with the most free cells. A write whose bank cannot be written in its cycle waits one cycle in the direction's holding register. When the free cells are concentrated in one bank, the write path stalls for at most five cycles in a row, and the merge FIFOs absorb it.
+* The queue manager keeps two frame registers per queue, the head and one look-ahead frame, refilled from the descriptor and frame-link memories one read per cycle per direction. One queue can be popped in two consecutive cycles and then every other cycle.
+* The scheduler takes each queue's frame count as well as its head, because the head register is briefly invalid after a pop while the look-ahead refills. Strict priority and deficit refills are decided on backlogged queues, so such a gap neither lets a lower strict queue ahead nor refills deficits early.
+* Multicast copies carry the number of unicast frames enqueued to their queue before them, instead of a per-direction sequence number on every element, which gives the same arrival order without a sequence memory for unicast frames and cannot wrap while a paused queue holds its head.
+* Remap holds park every frame of the held flow whose epoch is not older than the hold's, so a further commit cannot let the flow pass its parked frames.
+
 Memories
 --------
 
@@ -84,7 +94,7 @@ Memories
      - lub_buf
      - 16 banks of 1,024 x 1,024 bits
      - one access per bank
-   * - free links
+   * - free rings
      - lub_alloc
      - 16 x 1,024 x 10 bits
      - one read and one write per bank

@@ -266,6 +266,22 @@ Each egress port has its own scheduler over its eight queues. A queue is eligibl
 
 A token-bucket shaper adds its rate (bytes per cycle, 16 fraction bits) every cycle up to its burst, and subtracts the frame length plus the port's WIRE_OVERHEAD when a frame is selected. A rate of zero turns the shaper off.
 
+The scheduler decides on backlogged queues, those holding at least one frame. The strict winner is the highest-priority backlogged eligible strict queue, and while its head frame is not yet ready for selection nothing else is selected. Among the other queues, the round robin starts its scan at the queue it served last, so that queue keeps its turn while its deficit stays positive. Deficits are signed, start at zero, and are updated in each cycle by exactly one of the rules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition in the cycle
+     - Update
+   * - a round-robin frame of queue q is selected
+     - deficit[q] is reduced by the frame length, and q becomes the last served queue
+   * - backlogged eligible non-strict queues exist and none has a positive deficit
+     - every backlogged queue with a deficit of zero or less gets its quantum added
+   * - a non-strict queue is not backlogged
+     - its deficit returns to zero
+
+The wire overhead is not charged to the deficit, so shares are in frame bytes. A non-strict queue with a quantum of zero is never served. A shaper bucket is charged with the frame length plus WIRE_OVERHEAD when a frame of its queue, or for the port bucket any frame of the port, is selected. The port bucket is charged one cycle later and can fall to two frame costs below zero.
+
 A frame is started when its first cell is read. A port selects further lower-class frames only while the beats it still has to send are below its look-ahead threshold of 8 beats, and lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A frame that has started is always sent whole.
 
 On egress, beats are sent back to back within a frame while the MAC takes them. tkeep is all ones except on the last beat. tuser carries on the first beat the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535.
