@@ -133,6 +133,8 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - Both smoke directions, and all_ports, on the lean build.
      - As the full build, with multicast frames dropped.
 
+The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame selected behind a 9,216-byte frame held on the wire, then its priority paused, or the port disabled by a commit), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
+
 Targets
 -------
 
@@ -233,3 +235,12 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - The coverage target (line and branch coverage with Verilator, 90 percent) is not added yet.
      - Not built yet.
+   * - review_pcp_remap
+     - Frames of PCP 6 of RU port 0 queued in paused queue 69 before the PCP entry is moved to queue 70 are never sent after the pause clears, while later frames leave (the run stops on the watchdog).
+     - Open, seen on the design.
+   * - review_pause_after_select
+     - A lossless frame selected while a lower-class frame is on the wire starts although its priority was paused after the selection, and with the port disabled by a commit instead it is still sent after its queue was flushed.
+     - Open. With 5 beats of the lower-class frame left, the egress FIFO had room for the lossless frame's first cell, so its read, which the specification counts as its start, may have been issued before the pause. The test must hold back that read before its expectation follows the specification, and the design's behaviour with the read held back is not yet known.
+   * - review_partition_change
+     - Lossy frames of RU port 1 queued in paused queue 72 are never sent after the pause clears (the run stops on the watchdog), so the RESV_PENDING and lossless checks are not reached.
+     - Open, seen on the design.

@@ -16,8 +16,13 @@ interface lub_apb_if (
   logic        pslverr;
   logic        irq;
 
+  // a falling edge at the start resets the asynchronous flops before the first clock
   initial begin
-    presetn = 1'b0;
+    presetn = 1'b1;
+    #0.5 presetn = 1'b0;
+  end
+
+  initial begin
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;

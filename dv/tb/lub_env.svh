@@ -115,9 +115,8 @@ class lub_env;
   endtask
 
   // resets
+  // both resets are asserted by their interfaces at the start
   task power_on();
-    ctrl_vif.rst_n  <= 1'b0;
-    apb_vif.presetn <= 1'b0;
     cycles(8);
     ctrl_vif.rst_n  <= 1'b1;
     apb_vif.presetn <= 1'b1;

@@ -71,6 +71,11 @@ class lub_ingress_driver;
     // pacing at the line rate and the partner's reaction to XOFF
     while (cycle_count * 125 < next_start || !vif.rst_n ||
            (honor_xoff && !frame.resync && vif.xoff[prio])) begin
+      // a reset before the first beat puts the frame back behind the resync frame
+      if (resync_due && !frame.resync) begin
+        frames.push_front(frame);
+        return;
+      end
       @(posedge vif.clk);
     end
     start = cycle_count;

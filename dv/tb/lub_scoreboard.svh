@@ -629,6 +629,7 @@ class lub_scoreboard;
         end
         ports[result.port].rx_drops++;
         admission_drops++;
+        if (!quiet) coverage.sample_drop(DROP_ADMISSION);
         if (outcome != null) begin
           queues[outcome.charge_queue].drop_frames++;
           if (outcome.lossless) lossless_drops++;

@@ -1103,7 +1103,14 @@ class lub_test_drain_port extends lub_test;
   endtask
 endclass
 
+`include "lub_tests_review.svh"
+
 function automatic lub_test make_test(string name, lub_env env);
+  lub_test_review_pcp_remap review_pcp_remap;
+  lub_test_review_pause_after_select review_pause_after_select;
+  lub_test_review_mcast_drain review_mcast_drain;
+  lub_test_review_reset_cut_frame review_reset_cut_frame;
+  lub_test_review_partition_change review_partition_change;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1189,6 +1196,26 @@ function automatic lub_test make_test(string name, lub_env env);
     "drain_port": begin
       drain_port = new(env);
       return drain_port;
+    end
+    "review_pcp_remap": begin
+      review_pcp_remap = new(env);
+      return review_pcp_remap;
+    end
+    "review_pause_after_select": begin
+      review_pause_after_select = new(env);
+      return review_pause_after_select;
+    end
+    "review_mcast_drain": begin
+      review_mcast_drain = new(env);
+      return review_mcast_drain;
+    end
+    "review_reset_cut_frame": begin
+      review_reset_cut_frame = new(env);
+      return review_reset_cut_frame;
+    end
+    "review_partition_change": begin
+      review_partition_change = new(env);
+      return review_partition_change;
     end
     default: return null;
   endcase
