@@ -21,27 +21,27 @@ The architecture was reviewed before design work by reviewers who had no part in
      - One commit swaps flow X from queue 66 to 67 and flow Y from 67 to 66. With whole queues held, each waits for the other. A pair whose old and new queue are the same held itself, and unnamed lossless flows in a held queue missed their residence bound.
      - hang, missed target
      - No queue is held. New-epoch frames of a remapped flow wait on a side list of their hold, which is appended to the new queue when the old queues pass their fences. A pair with the same old and new queue makes no hold, and a flow with a pending hold cannot be remapped again (HOLD_PENDING).
-     - recfg_basic, protocol models
+     - recfg_basic
    * - 3
      - A multicast frame left the old-epoch count when it entered a fan-out FIFO, before its copies were linked, so a unicast frame of a remapped flow could overtake an old copy and staging could reopen while old copies still read the old bank.
      - reorder
      - No fan-out queue. Each RU port has its own copy memories and all copies are linked in the enqueue cycle.
-     - mcast_remap (planned)
+     - no test yet, listed as a known issue (a remap to or from a multicast group keeps no order)
    * - 4
      - A lossy multicast flood to eight ports filled the fan-out FIFO and copy pool, after which lossless multicast frames were dropped at their first cell without XOFF, and lossless copies waited behind many lossy ones.
      - lossless loss, missed target
      - Copies are linked in the enqueue cycle, and a refused lossy copy never blocks a lossless one.
-     - mcast_flood (planned)
+     - no test yet, the per-port copy budgets are not built (known issue)
    * - 5
      - A flush through the scheduler never selects a disabled or paused queue, so a drain hung. A discard walk that freed a multicast frame's cells while another member's copy was queued freed them twice, and a group whose only enabled member was drained leaked its cells.
      - corruption, hang
      - A flush splices the queue onto the discard list whatever its eligibility, and the walker has its own chain-memory port. A flushed copy only counts as a read. The copy count is fixed at the first cell, and a frame with no member is dropped.
-     - drain_port
+     - drain_port, review_mcast_drain, qm_dl_mcast
    * - 6
      - A reservation grown from 500 to 1,500 was used at once while lossy queues held the pool's shared space, so the group took cells that other budgets owned, the free list ran dry and the merge stalled every port without XOFF.
      - lossless loss, stall
      - Admission uses the carved amount for a growth and the new value for a shrink.
-     - partition_change (planned)
+     - review_partition_change (fails, known issue), adm_smoke
    * - 7
      - A selected frame was treated as started. An idle RU port selected a lossy 9,216-byte frame one cycle before a lossless frame became eligible, and a 100G port kept ten small lossy frames selected ahead of a lossless one.
      - missed target
@@ -61,39 +61,39 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The last two free cells in one bank, or free cells only in a bank being read, could not be granted, and alternating reads of one bank could refuse writes for 144 cycles.
      - missed target, ingress overflow
      - One write holding register per direction, whose write takes its bank in the next cycle ahead of reads. Refill of one pointer per cycle per bank.
-     - alloc unit tests
+     - alloc_small, alloc_two_banks, alloc_full
    * - 11
      - After a register-domain reset the bridge could take a stale acknowledge for a new request.
      - wrong register access
      - A four-phase handshake in which each side is held idle while either domain is in reset.
-     - csr unit test, reset_reg_mid_access
+     - csr_regs, reset_reg_mid_access
    * - 12
      - An abort during a pending commit would undo entries of the bank in use.
      - corruption
      - Abort is refused while a commit is pending.
-     - cls and csr unit tests
+     - cls_basic, csr_regs
    * - R1
      - A changed PCP entry, or a flow's first or last flow entry, moves frames that miss the flow table to another queue with no hold, so a lossless flow is reordered.
      - reorder
      - A changed PCP entry makes a hold keyed by port and PCP, and an added or removed flow entry takes the PCP fallback queue as its old or new queue.
-     - protocol models, recfg_pcp (planned)
+     - review_pcp_remap (fails, known issue)
    * - R2
      - A selected but unstarted lossless frame ignored a later pause, and a port drain missed it because it had left its queue, so its cells leaked.
      - flow-control violation, leak
      - Pause and enable are checked again when a frame starts. A selected frame of a disabled port or flushed queue is returned and its cells freed.
-     - pause_mid_frame, drain_port
+     - pause_mid_frame, drain_port, review_pause_after_select (fails, known issue)
    * - R3
      - A lossy multicast copy refused after the copy count was fixed left the read count short, so the frame's cells were never freed.
      - leak
      - The copies are decided at the first cell and the copy count is taken from the admitted members.
-     - mcast_flood (planned)
+     - review_mcast_drain, qm_dl_mcast_slots
    * - R4
      - With the free cells all in one bank, both directions writing into it need more than one write per cycle, so a held cell could be overwritten.
      - corruption
      - Grants are steered by each bank's free-cell count so that free cells stay spread, and when they are truly concentrated the write path stalls instead of overwriting.
-     - alloc unit tests
+     - alloc_small, alloc_two_banks, buf_conflicts
    * - R5
      - After a core reset, the tail of an ingress frame cut by the reset was taken as a whole frame and forwarded.
      - corruption
      - After each core reset every ingress port discards beats up to and including the first tlast.
-     - reset_core_mid_traffic
+     - review_reset_cut_frame, reset_core_mid_traffic
