@@ -70,7 +70,6 @@ The interface specification leaves some outcomes open, and the model then accept
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
 * Counters that the specification leaves open take a range: RX_FRAMES and RX_BYTES may include the discarded fragment after a reset, RX_BYTES of an oversize frame may stop at the cut and that of a tkeep-fault frame at the fault, and RX_DROPS and DROP_FRAMES may count bad frames that reached admission and classification drops of a unicast entry.
-* An access in the first register cycle after a core reset may complete with PSLVERR and no effect, or be carried out.
 
 Tests
 -----
@@ -110,7 +109,7 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - Configuration, traffic and counters unchanged.
    * - access_after_reset
      - Accesses in the first register cycle after a register reset and after a core reset, and frames presented in the first cycle after each.
-     - ID and written values read back, the first frame after the core reset discarded, later frames delivered.
+     - ID and written values read back, PSLVERR and no effect before INIT_DONE after the core reset, the first frame after the core reset discarded, later frames delivered.
    * - throughput
      - Both directions at line rate with random sizes, each RU port feeding one DU port, for a warm-up of 5,000 cycles and a window of 100,000 cycles.
      - Delivered over offered bytes per port in the window, no drop.
@@ -194,7 +193,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-All eighteen tests were run on the simulator. Run six at a time on eight cores they take about two and a half minutes together, and each takes between 25 and 90 seconds, throughput being the longest. The testbench was also built on Verilator and eight of the tests were run there: smoke_dl, bad_frames, pause_mid_frame and drain_port passed, and the other four stopped at an assertion of the register slave during reset. Coverage has not yet been collected.
+The eighteen tests of the plan were run on the simulator and pass. Of the five review tests, review_mcast_drain and review_reset_cut_frame pass and the other three fail, as listed under Known issues. Run four at a time on eight cores they take about two minutes together, and each takes between 15 and 60 seconds, throughput being the longest. The testbench was also built on Verilator for both builds, and the eighteen tests of the plan pass there too (throughput takes five minutes on Verilator). The review tests have not been run on Verilator. Coverage has not yet been collected.
 
 Known issues
 ------------
@@ -235,6 +234,12 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - The coverage target (line and branch coverage with Verilator, 90 percent) is not added yet.
      - Not built yet.
+   * - \-
+     - The reconfiguration target of 1,000 random stage-and-commit operations under full load is not run. recfg_basic commits 26 remaps under load with no lossless drop or reorder.
+     - The test is sized for the CI time so far.
+   * - \-
+     - Not yet covered by a top-level test: HOLD_PENDING and STAGING refusals, the pending and watermark registers, PSTRB, PSLVERR for unmapped and read-only addresses at the top level, histogram clear and saturation, a multicast flood, a multicast remap, order of frames from several ingress ports meeting in one queue, and remaps that move a flow to another egress port.
+     - Tests not written yet.
    * - review_pcp_remap
      - Frames of PCP 6 of RU port 0 queued in paused queue 69 before the PCP entry is moved to queue 70 are never sent after the pause clears, while later frames leave (the run stops on the watchdog).
      - Open, seen on the design.

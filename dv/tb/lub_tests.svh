@@ -666,9 +666,12 @@ class lub_test_access_after_reset extends lub_test;
     env.coverage.sample_event(EVENT_ACCESS_AFTER_CORE_RESET);
     env.coverage.sample_event(EVENT_FRAME_AFTER_RESET);
     if (aborted) fail("the write after the core reset was abandoned");
+    if (!write_error) fail("a write before INIT_DONE completed without PSLVERR");
+
+    // the first access once initialized is carried out
     env.wait_init();
-    if (!write_error) env.model.write_reg(RegIrqEnable, 32'hA);
-    $display("write in the first cycle after the core reset: PSLVERR %0d", write_error);
+    env.read_check(RegIrqEnable);
+    env.write(RegIrqEnable, 32'hA);
     env.read_check(RegIrqEnable);
 
     // the frames presented at once are discarded, later ones pass
