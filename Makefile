@@ -14,11 +14,12 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl
 SLANG_LINT := slang --quiet -Werror --top $(TOP)
 TEST_ARGS ?=
 
-.PHONY: ci lint elab test mutants model synth pnr tools-check tools-versions sim-templates clean
+.PHONY: ci lint elab test formal mutants model synth pnr tools-check tools-versions sim-templates clean
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 include tools/tools.mk
+include dv/formal/formal.mk
 
 lint: $(addprefix lint-,$(BUILDS))
 elab: $(addprefix elab-,$(BUILDS))

@@ -188,6 +188,11 @@ Cover points
    * - ``event_cg``
      - Pause in mid-frame, frame held by pause, XOFF set and cleared, headroom used, core reset under traffic, register reset in an access, access after each reset, frame after reset, remap under load, drain.
 
+Formal proofs
+-------------
+
+``make formal`` proves the allocator and the queue manager at 16 cells with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_qm, formal_qm_paced). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+
 Running
 -------
 

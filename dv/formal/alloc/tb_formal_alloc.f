@@ -1,0 +1,2 @@
+-F formal_alloc.f
+tb_formal_alloc.sv

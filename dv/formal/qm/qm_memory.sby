@@ -1,0 +1,19 @@
+# one link write and one frame read a cycle
+[options]
+mode prove
+depth 3
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D CHECK_MEMORY -F dv/formal/qm/formal_qm.f --top formal_qm
+prep -top formal_qm
+memory_map
+opt -fast
+
+[files]
+rtl rtl
+dv/formal/qm/formal_qm.f dv/formal/qm/formal_qm.f
+dv/formal/qm/formal_qm.sv dv/formal/qm/formal_qm.sv

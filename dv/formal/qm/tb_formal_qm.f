@@ -1,0 +1,2 @@
+-F formal_qm.f
+tb_formal_qm.sv

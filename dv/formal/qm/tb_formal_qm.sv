@@ -1,0 +1,215 @@
+module tb_formal_qm #(
+    parameter int unsigned CYCLES  = 20000,
+    parameter int unsigned POP_RUN = 0
+);
+  import lub_pkg::*;
+
+  localparam int unsigned CELLS = 16;
+  localparam int unsigned QUEUES = 4;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned RETURNS = 4;
+  localparam int unsigned LQ_W = 3;
+  localparam int unsigned ADDR_W = 4;
+  localparam logic [2:0] CELL_FREE = 3'd0;
+  localparam logic [2:0] CELL_SELECTED = 3'd3;
+
+  logic              clk = 1'b0;
+  logic              rst_n = 1'b0;
+  logic              ev_valid = 1'b0;
+  logic              ev_abort = 1'b0;
+  logic              ev_port = 1'b0;
+  logic [ADDR_W-1:0] ev_ptr = '0;
+  logic              ev_first = 1'b0;
+  logic              ev_last = 1'b0;
+  logic [  LQ_W-1:0] ev_queue = '0;
+  logic              pop_valid = 1'b0;
+  logic [  LQ_W-1:0] pop_queue = '0;
+  logic              rel_valid = 1'b0;
+  logic [ADDR_W-1:0] rel_ptr = '0;
+  logic              ret_valid = 1'b0;
+  logic              ret_slot = 1'b0;
+  logic              chain_rd_valid = 1'b0;
+  logic [ADDR_W-1:0] chain_rd_ptr = '0;
+  logic              flush_valid = 1'b0;
+  logic [  LQ_W-1:0] flush_queue = '0;
+  logic              track = 1'b0;
+
+  always #1 clk = !clk;
+
+  formal_qm #(
+      .CELLS  (CELLS),
+      .QUEUES (QUEUES),
+      .SLOTS  (SLOTS),
+      .RETURNS(RETURNS),
+      .POP_RUN(POP_RUN)
+  ) u_harness (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ev_valid_i      (ev_valid),
+      .ev_abort_i      (ev_abort),
+      .ev_port_i       (ev_port),
+      .ev_ptr_i        (ev_ptr),
+      .ev_first_i      (ev_first),
+      .ev_last_i       (ev_last),
+      .ev_queue_i      (ev_queue),
+      .pop_valid_i     (pop_valid),
+      .pop_queue_i     (pop_queue),
+      .rel_valid_i     (rel_valid),
+      .rel_ptr_i       (rel_ptr),
+      .ret_valid_i     (ret_valid),
+      .ret_slot_i      (ret_slot),
+      .chain_rd_valid_i(chain_rd_valid),
+      .chain_rd_ptr_i  (chain_rd_ptr),
+      .flush_valid_i   (flush_valid),
+      .flush_queue_i   (flush_queue),
+      .track_i         (track)
+  );
+
+  // what the run went through
+  int unsigned frames;
+  int unsigned aborts;
+  int unsigned pops;
+  int unsigned returns;
+  int unsigned flushes;
+  int unsigned walked;
+  int unsigned released;
+  int unsigned ordered;
+  int unsigned full_cycles;
+
+  function automatic int pick_cell(logic [2:0] state);
+    int count;
+    int choice;
+    count = 0;
+    for (int c = 0; c < int'(CELLS); c++) begin
+      count += int'(u_harness.state_q[c] == state);
+    end
+    if (count == 0) begin
+      return -1;
+    end
+    choice = $urandom_range(count - 1);
+    for (int c = 0; c < int'(CELLS); c++) begin
+      if (u_harness.state_q[c] == state) begin
+        if (choice == 0) begin
+          return c;
+        end
+        choice--;
+      end
+    end
+    return -1;
+  endfunction
+
+  // one cycle of stimulus, drawn from the state after the last edge
+  task automatic drive(int unsigned load);
+    int   pick;
+    int   queue;
+    logic rel_slot;
+    logic pop_draw;
+    logic ret_draw;
+
+    ev_valid = 1'b0;
+    ev_abort = 1'b0;
+    ev_port  = 1'($urandom_range(1));
+    ev_first = !u_harness.open_q[ev_port];
+    ev_last  = 1'b0;
+    ev_queue = LQ_W'($urandom_range(QUEUES - 1));
+    if ($urandom_range(99) < load) begin
+      pick = pick_cell(CELL_FREE);
+      if ($urandom_range(99) < 4) begin
+        ev_valid = 1'b1;
+        ev_abort = 1'b1;
+      end else if (pick >= 0) begin
+        ev_valid = 1'b1;
+        ev_ptr   = ADDR_W'(pick);
+        ev_last  = $urandom_range(99) < 35;
+      end
+    end
+
+    pop_valid = 1'b0;
+    queue = $urandom_range(QUEUES - 1);
+    pop_draw = $urandom_range(99) < 60;
+    if (pop_draw && u_harness.head_valid[queue] && u_harness.slot_open
+        && (POP_RUN == 0 || 32'(u_harness.pop_run_q) < POP_RUN)) begin
+      pop_valid = 1'b1;
+      pop_queue = LQ_W'(queue);
+    end
+
+    rel_valid = 1'b0;
+    pick = pick_cell(CELL_SELECTED);
+    if ($urandom_range(99) < 45 && pick >= 0) begin
+      rel_valid = 1'b1;
+      rel_ptr   = ADDR_W'(pick);
+    end
+    rel_slot  = u_harness.slot_q[rel_ptr];
+
+    ret_valid = 1'b0;
+    ret_slot  = 1'($urandom_range(SLOTS - 1));
+    ret_draw  = $urandom_range(99) < 8;
+    if (ret_draw && u_harness.slot_busy[ret_slot] && !u_harness.touched_q[ret_slot]
+        && (32'(u_harness.returns_out) < RETURNS) && !(rel_valid && rel_slot == ret_slot)) begin
+      ret_valid = 1'b1;
+    end
+
+    if (!u_harness.flush_wait_q) begin
+      flush_valid = $urandom_range(99) < 3;
+      flush_queue = LQ_W'($urandom_range(QUEUES - 1));
+    end
+
+    chain_rd_valid = 1'($urandom_range(1));
+    chain_rd_ptr = ADDR_W'($urandom_range(CELLS - 1));
+    track = $urandom_range(99) < 30;
+  endtask
+
+  // counts of the cycle just driven
+  function automatic void count();
+    frames += int'(ev_valid && !ev_abort && ev_last);
+    aborts += int'(ev_valid && ev_abort && u_harness.open_q[ev_port]);
+    pops += int'(pop_valid);
+    returns += int'(ret_valid);
+    flushes += int'(flush_valid && u_harness.flush_ready
+        && (u_harness.u_qm.u_queues.frames_q[flush_queue] != '0));
+    walked += int'(u_harness.free_valid[1]);
+    released += int'(u_harness.free_valid[0]);
+    ordered += int'(u_harness.track_a_q && u_harness.track_b_q && !u_harness.a_queued);
+    full_cycles += int'(u_harness.held_count == CELLS);
+  endfunction
+
+  initial begin
+    int unsigned load;
+    frames = 0;
+    aborts = 0;
+    pops = 0;
+    returns = 0;
+    flushes = 0;
+    walked = 0;
+    released = 0;
+    ordered = 0;
+    full_cycles = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      // phases of light and heavy load
+      load = ((cycle / 500) % 3 == 0) ? 30 : 90;
+      drive(load);
+      count();
+      @(negedge clk);
+    end
+    ev_valid = 1'b0;
+    pop_valid = 1'b0;
+    rel_valid = 1'b0;
+    ret_valid = 1'b0;
+    flush_valid = 1'b0;
+    repeat (20) @(negedge clk);
+    $display("formal_qm: %0d frames, %0d aborts, %0d pops, %0d returns, %0d flushes", frames,
+             aborts, pops, returns, flushes);
+    $display("formal_qm: %0d cells walked, %0d released, %0d ordered pairs, %0d full cycles",
+             walked, released, ordered, full_cycles);
+    if (frames == 0 || aborts == 0 || pops == 0 || returns == 0 || flushes == 0 || ordered == 0
+        || full_cycles == 0) begin
+      $error("the run missed a case it is meant to cover");
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule
