@@ -76,7 +76,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A changed PCP entry, or a flow's first or last flow entry, moves frames that miss the flow table to another queue with no hold, so a lossless flow is reordered.
      - reorder
      - A changed PCP entry makes a hold keyed by port and PCP, and an added or removed flow entry takes the PCP fallback queue as its old or new queue.
-     - review_pcp_remap (fails, known issue)
+     - review_pcp_remap
    * - R2
      - A selected but unstarted lossless frame ignored a later pause, and a port drain missed it because it had left its queue, so its cells leaked.
      - flow-control violation, leak

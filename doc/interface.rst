@@ -399,7 +399,7 @@ A disabled port drops new ingress frames of the new epoch at their first cell, h
 Partition changes
 ~~~~~~~~~~~~~~~~~
 
-Partition changes (POOL_SIZE, HEADROOM_REGION, RESV, QUEUE_MIN, PP_HEADROOM) take effect at acceptance and are then carved as occupancy allows. Each item has a target and a carved amount, and admission uses the smaller of the two. A shrink therefore takes effect for admission at once, while the carve is held until the cells charged to it fall to the new value. A growth is carved only as the pool has free shared space, so admission uses the carved amount until it reaches the target. A minimum or reservation moved to another pool has an effective size of zero until its carve has moved. PART_PENDING, RESV_PENDING and QMIN_PENDING show the changes not yet complete.
+Partition changes (POOL_SIZE, HEADROOM_REGION, RESV, QUEUE_MIN, PP_HEADROOM) take effect at acceptance and are then carved as occupancy allows. Each item has a target and a carved amount, and admission uses the smaller of the two. A shrink therefore takes effect for admission at once, while the carve is held until the cells charged to it fall to the new value. A growth is carved only as the pool has free shared space, so admission uses the carved amount until it reaches the target. A minimum or reservation moved to another pool has an effective size of zero until its carve has moved. PART_PENDING, RESV_PENDING and QMIN_PENDING show the changes not yet complete. The commit's application does not wait for carving, and even a growth into a pool with room is not usable at once, so software that sends traffic relying on a growth first reads the pending register until it is 0.
 
 Requests that meet
 ------------------

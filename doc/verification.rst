@@ -198,7 +198,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-The eighteen tests of the plan were run on the simulator and pass. Of the five review tests, review_mcast_drain and review_reset_cut_frame pass and the other three fail, as listed under Known issues. Run four at a time on eight cores they take about two minutes together, and each takes between 15 and 60 seconds, throughput being the longest. The testbench was also built on Verilator for both builds, and the eighteen tests of the plan pass there too (throughput takes five minutes on Verilator). The review tests have not been run on Verilator. Coverage has not yet been collected.
+The eighteen tests of the plan were run on the simulator and pass. Of the five review tests, review_pcp_remap, review_mcast_drain and review_reset_cut_frame pass and the other two fail, as listed under Known issues. Run four at a time on eight cores they take about two minutes together, and each takes between 15 and 60 seconds, throughput being the longest. The testbench was also built on Verilator for both builds, and the eighteen tests of the plan pass there too (throughput takes five minutes on Verilator). The review tests have not been run on Verilator. Coverage has not yet been collected.
 
 Known issues
 ------------
@@ -245,12 +245,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - Not yet covered by a top-level test: HOLD_PENDING and STAGING refusals, the pending and watermark registers, PSTRB, PSLVERR for unmapped and read-only addresses at the top level, histogram clear and saturation, a multicast flood, a multicast remap, order of frames from several ingress ports meeting in one queue, and remaps that move a flow to another egress port.
      - Tests not written yet.
-   * - review_pcp_remap
-     - Frames of PCP 6 of RU port 0 queued in paused queue 69 before the PCP entry is moved to queue 70 are never sent after the pause clears, while later frames leave (the run stops on the watchdog).
-     - Open, seen on the design.
    * - review_pause_after_select
      - A lossless frame selected while a lower-class frame is on the wire starts although its priority was paused after the selection, and with the port disabled by a commit instead it is still sent after its queue was flushed.
      - Open. With 5 beats of the lower-class frame left, the egress FIFO had room for the lossless frame's first cell, so its read, which the specification counts as its start, may have been issued before the pause. The test must hold back that read before its expectation follows the specification, and the design's behaviour with the read held back is not yet known.
    * - review_partition_change
-     - Lossy frames of RU port 1 queued in paused queue 72 are never sent after the pause clears (the run stops on the watchdog), so the RESV_PENDING and lossless checks are not reached.
-     - Open, seen on the design.
+     - The scoreboard waits for lossy frames that the design dropped at admission (the run stops on the watchdog), so the RESV_PENDING and lossless checks are not reached.
+     - Open, in the reference model. It charges a lossy frame whole at its end with a margin of 16 cells, so with six ports' 72-cell frames interleaving at a full pool it expects frames that per-cell admission rightly drops.

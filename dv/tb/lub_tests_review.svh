@@ -100,6 +100,7 @@ class lub_test_review_pcp_remap extends lub_test_review;
     env.write(RegResv, 2048);
     for (int q = 68; q <= 70; q++) env.write(queue_reg(q, QueueCfg), 32'h61);
     env.apply_plan(env.plan);
+    env.poll_reg(RegResvPending, 0, 32'hFFFF, "RESV_PENDING");
     start_watch(10'h100);
 
     // a backlog in queue 69, then its PCP entry moved to queue 70 under traffic
