@@ -41,7 +41,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A reservation grown from 500 to 1,500 was used at once while lossy queues held the pool's shared space, so the group took cells that other budgets owned, the free list ran dry and the merge stalled every port without XOFF.
      - lossless loss, stall
      - Admission uses the carved amount for a growth and the new value for a shrink.
-     - review_partition_change (fails, known issue), adm_smoke
+     - review_partition_change, adm_smoke
    * - 7
      - A selected frame was treated as started. An idle RU port selected a lossy 9,216-byte frame one cycle before a lossless frame became eligible, and a 100G port kept ten small lossy frames selected ahead of a lossless one.
      - missed target

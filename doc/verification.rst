@@ -66,6 +66,7 @@ The interface specification leaves some outcomes open, and the model then accept
 * A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
 * The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A frame is expected to be admitted only if it also fits with a margin of 16 cells on every budget. Otherwise either outcome is accepted, and a frame that never leaves is counted as dropped by admission.
+* Admission decides cells in arrival order, so a lossy frame is expected to be admitted only if it still fits after every other frame still arriving when it ends has taken, in the same pool and queue, every cell it could have received by then (one beat a cycle, at most its length). A lossy frame that fits only without those cells may be dropped, and either outcome is accepted for it as above.
 * A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queue pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked, and remaps keep the flow on its egress port.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
@@ -198,7 +199,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-The eighteen tests of the plan were run on the simulator and pass. Of the five review tests, review_pcp_remap, review_mcast_drain and review_reset_cut_frame pass and the other two fail, as listed under Known issues. Run four at a time on eight cores they take about two minutes together, and each takes between 15 and 60 seconds, throughput being the longest. The testbench was also built on Verilator for both builds, and the eighteen tests of the plan pass there too (throughput takes five minutes on Verilator). The review tests have not been run on Verilator. Coverage has not yet been collected.
+The eighteen tests of the plan were run on the simulator and pass. Of the five review tests, four pass and review_pause_after_select fails, as listed under Known issues. Run four at a time on eight cores they take about two minutes together, and each takes between 15 and 60 seconds, throughput being the longest. The testbench was also built on Verilator for both builds, and the eighteen tests of the plan pass there too (throughput takes five minutes on Verilator). The review tests have not been run on Verilator. Coverage has not yet been collected.
 
 Known issues
 ------------
@@ -245,9 +246,12 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - Not yet covered by a top-level test: HOLD_PENDING and STAGING refusals, the pending and watermark registers, PSTRB, PSLVERR for unmapped and read-only addresses at the top level, histogram clear and saturation, a multicast flood, a multicast remap, order of frames from several ingress ports meeting in one queue, and remaps that move a flow to another egress port.
      - Tests not written yet.
+   * - \-
+     - The reference model computes free shared space from the partition targets, not the carved amounts, so while a shrink below occupancy is pending it can overestimate free cells by the shrink and expect a lossy frame that the design rightly drops.
+     - The model does not follow the carve.
+   * - \-
+     - A lossy frame for which either outcome is accepted stays charged in the model if the design dropped it, and is not charged if the design kept it, so the model can be optimistic by up to one frame's cells afterwards.
+     - The model does not learn an uncertain frame's outcome.
    * - review_pause_after_select
      - A lossless frame selected while a lower-class frame is on the wire starts although its priority was paused after the selection, and with the port disabled by a commit instead it is still sent after its queue was flushed.
      - Open. With 5 beats of the lower-class frame left, the egress FIFO had room for the lossless frame's first cell, so its read, which the specification counts as its start, may have been issued before the pause. The test must hold back that read before its expectation follows the specification, and the design's behaviour with the read held back is not yet known.
-   * - review_partition_change
-     - The scoreboard waits for lossy frames that the design dropped at admission (the run stops on the watchdog), so the RESV_PENDING and lossless checks are not reached.
-     - Open, in the reference model. It charges a lossy frame whole at its end with a margin of 16 cells, so with six ports' 72-cell frames interleaving at a full pool it expects frames that per-cell admission rightly drops.

@@ -309,6 +309,7 @@ package lub_model_pkg;
     budget_e charges[$];
     bit charged;
     bit released;
+    bit open_band;
     int copies_left;
     int delivered_copies;
     bit flushed[int];
@@ -361,6 +362,10 @@ package lub_model_pkg;
     int pp_headroom_used[NumPortPrios];
     bit pp_xoff[NumPortPrios];
     int admission_slack;
+
+    // cells that frames still arriving may hold or take, lossy ones by pool, all by queue
+    int open_pool_cells[NumPools];
+    int open_queue_cells[NumQueues];
 
     // frames
     lub_model_frame frames[int];
@@ -1004,6 +1009,11 @@ package lub_model_pkg;
       // the verdict takes a margin because cells of other ports interleave and releases come earlier
       margin = charge(frame, result, admission_slack);
       if (margin) uncharge(frame, result);
+      // a lossy frame must also leave room for the frames still arriving
+      if (margin && drops == 0 && !result.lossless) begin
+        frame.open_band = !fits_with_open(frame, result, admission_slack);
+        margin = !frame.open_band;
+      end
       if (charge(frame, result, 0)) begin
         frame.verdict = (margin && drops == 0) ? VERDICT_ADMIT : VERDICT_MAYBE;
       end else begin
@@ -1011,6 +1021,65 @@ package lub_model_pkg;
         frame.drop = DROP_ADMISSION;
       end
       return frame;
+    endfunction
+
+    function void clear_open();
+      foreach (open_pool_cells[k]) open_pool_cells[k] = 0;
+      foreach (open_queue_cells[q]) open_queue_cells[q] = 0;
+    endfunction
+
+    // a frame still arriving, charged under each epoch it may take
+    function void add_open(int port, byte unsigned data[$], int length, int candidates[$]);
+      lub_model_frame frame;
+      lub_outcome result;
+      int queues[$];
+      int pools[$];
+      int cells;
+      int pool;
+      lub_staged staged;
+      staged = active_regs();
+      frame = new();
+      frame.port = port;
+      parse(frame, data);
+      cells = cells_of(length > MaxFrame ? MaxFrame : length);
+      foreach (candidates[i]) begin
+        result = classify(frame, candidates[i]);
+        if (result.drop != DROP_NONE || result.charge_queue inside {queues}) continue;
+        queues.push_back(result.charge_queue);
+        open_queue_cells[result.charge_queue] += cells;
+        pool = staged.queue_pool[result.charge_queue];
+        if (result.lossless || pool inside {pools}) continue;
+        pools.push_back(pool);
+        open_pool_cells[pool] += cells;
+      end
+    endfunction
+
+    // a lossy frame that fits only if the frames still arriving leave it room may be dropped
+    function bit fits_with_open(lub_model_frame frame, lub_outcome result, int slack);
+      lub_staged staged;
+      int queue;
+      int min_used;
+      int shared_used;
+      int pool;
+      int pool_free;
+      int free;
+      staged = active_regs();
+      queue = result.charge_queue;
+      pool = staged.queue_pool[queue];
+      min_used = queue_min_used[queue] + open_queue_cells[queue];
+      shared_used = queue_shared_used[queue] + open_queue_cells[queue];
+      pool_free = free_shared(pool) - open_pool_cells[pool];
+      for (int c = 0; c < frame.cells; c++) begin
+        if (min_used + slack < staged.queue_min[queue]) begin
+          min_used++;
+          continue;
+        end
+        free = pool_free - slack;
+        if (free <= 0 || shared_used + slack >= shared_limit(queue, free)) return 1'b0;
+        shared_used++;
+        pool_free--;
+      end
+      return 1'b1;
     endfunction
 
     // outcome under which a frame left on a queue

@@ -117,6 +117,7 @@ class lub_scoreboard;
     byte unsigned bytes[$];
     int key;
     frame.presented(bytes);
+    note_open(frame);
     result = model.ingress(
         frame.id,
         frame.port,
@@ -149,6 +150,41 @@ class lub_scoreboard;
         expected[key].push_back(frame.id);
       end
     end
+  endfunction
+
+  // frames that had begun by the end of this one and that the model has not yet charged
+  function void note_open(lub_frame frame);
+    model.clear_open();
+    foreach (active[id]) begin
+      if (id != frame.id && active[id].first_cycle <= frame.last_cycle)
+        add_open(active[id], frame.last_cycle);
+    end
+    foreach (pending[i]) begin
+      if (pending[i].id != frame.id && pending[i].first_cycle <= frame.last_cycle)
+        add_open(pending[i], frame.last_cycle);
+    end
+  endfunction
+
+  // a port takes at most one beat a cycle, so an open frame holds no more than it could have sent
+  function void add_open(lub_frame frame, longint horizon);
+    byte unsigned header[$];
+    longint reach;
+    int position;
+    if (frame.resync || frame.cut) return;
+
+    // the classification fields lie in the first cell
+    position = 0;
+    foreach (frame.keeps[b]) begin
+      for (int i = 0; i < frame.bytes_per_beat; i++) begin
+        if (frame.keeps[b][i])
+          header.push_back(position + i < frame.data.size() ? frame.data[position+i] : 8'h00);
+      end
+      position += frame.bytes_per_beat;
+      if (header.size() >= CellBytes) break;
+    end
+    reach = (horizon - frame.first_cycle + 1) * frame.bytes_per_beat;
+    if (reach > frame.data.size()) reach = frame.data.size();
+    model.add_open(frame.port, header, int'(reach), frame.epochs);
   endfunction
 
   // commit window: frames that begin in it may take either epoch
@@ -663,5 +699,31 @@ class lub_scoreboard;
       if (outcome.entry.kind == KIND_MULTICAST)
         queues[outcome.charge_queue].enq_bytes += result.length;
     end
+    if (!quiet) report_band();
+  endfunction
+
+  // lossy frames by admission verdict, and how many of each were sent
+  function void report_band();
+    int total[3];
+    int delivered[3];
+    foreach (total[i]) begin
+      total[i] = 0;
+      delivered[i] = 0;
+    end
+    foreach (model.frames[id]) begin
+      lub_model_frame result;
+      lub_outcome outcome;
+      int kind;
+      result = model.frames[id];
+      if (result.reset_era != count_era || result.verdict == VERDICT_DROP) continue;
+      outcome = model.charged_outcome(result);
+      if (outcome == null || outcome.lossless) continue;
+      kind = result.verdict == VERDICT_ADMIT ? 0 : result.open_band ? 1 : 2;
+      total[kind]++;
+      if (result.delivered_copies > 0 || result.flushed.size() > 0) delivered[kind]++;
+    end
+    $display(
+        "lossy frames expected %0d, in the open-frame band %0d (sent %0d), past the margin %0d (sent %0d)",
+        total[0], total[1], delivered[1], total[2], delivered[2]);
   endfunction
 endclass
