@@ -81,7 +81,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A selected but unstarted lossless frame ignored a later pause, and a port drain missed it because it had left its queue, so its cells leaked.
      - flow-control violation, leak
      - Pause and enable are checked again when a frame starts. A selected frame of a disabled port or flushed queue is returned and its cells freed.
-     - pause_mid_frame, drain_port, review_pause_after_select (fails, known issue)
+     - pause_mid_frame, drain_port, review_pause_after_select
    * - R3
      - A lossy multicast copy refused after the copy count was fixed left the read count short, so the frame's cells were never freed.
      - leak

@@ -132,8 +132,32 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - lean_smoke, lean_all_ports
      - Both smoke directions, and all_ports, on the lean build.
      - As the full build, with multicast frames dropped.
+   * - recfg_refusals
+     - A flow key and a PCP key staged again while their holds stand, an abort of a full log and a staging command each followed at once by a commit, writes while CHECKING is set.
+     - HOLD_PENDING and STAGING with EPOCH and LOG_COUNT unchanged, COMMIT_ERROR, PSLVERR while CHECKING is set.
+   * - pending_watermark
+     - Paused queues filling pool 0, a minimum and a reservation grown into a full pool, a minimum shrunk below its occupancy.
+     - QUEUE_WATERMARK and POOL_WATERMARK against the peak, QMIN_PENDING, RESV_PENDING and PART_PENDING set and then clear.
+   * - apb_access
+     - Partial writes, PPROT values, unmapped, read-only and write-only addresses.
+     - Read-back values, PSLVERR with zero read data, IRQ_STATUS cleared only through its byte lane.
+   * - histogram_clear
+     - Traffic at bin widths 4, 0 and 100, and paused frames that exceed 1,500 cycles.
+     - Bins against the egress residence times, after a clear of one bin and of one class.
+   * - mcast_flood
+     - Both DU ports at line rate into six groups that cover every RU port.
+     - Every copy delivered once and in order, counters, an empty buffer afterwards.
+   * - ingress_order
+     - Eight RU ports into one queue, first into a paused lossless queue, then lossy at line rate.
+     - Frames whose last beats are more than 40 cycles apart leave in arrival order.
+   * - remap_port_move, remap_idle_old_queue
+     - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
+     - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
+   * - recfg_random
+     - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list).
+     - Crossing time, no lossless drop, per-flow order and counters.
 
-The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame selected behind a 9,216-byte frame held on the wire, then its priority paused, or the port disabled by a commit), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
+The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
 
 Targets
 -------
@@ -162,12 +186,12 @@ Targets
      - Byte share of each queue over the backlogged window (``METRIC drr_share_error_qN``)
      - sched_strict_drr
      - 0.3 % at worst, on queue 64
-   * - Zero lossless drops under reconfiguration
+   * - Zero lossless drops under 1,000 random reconfigurations at full load
      - Lossless frames dropped, from the scoreboard
-     - recfg_basic
-     - none in 26 remaps
+     - recfg_random with ``+RECFG_OPS=1000``
+     - none in 1,000 operations (166 s), but order faults, see Known issues
 
-The requirement of 1,000 random stage-and-commit operations under full load is not run. recfg_basic runs 26 remaps to keep the test suite short.
+The test list runs recfg_random with 500 operations to keep the suite short. The 1,000-operation run was made once with the plusarg.
 
 Cover points
 ------------
@@ -199,7 +223,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-The eighteen tests of the plan were run on the simulator and pass. Of the five review tests, four pass and review_pause_after_select fails, as listed under Known issues. Run four at a time on eight cores they take about two minutes together, and each takes between 15 and 60 seconds, throughput being the longest. The testbench was also built on Verilator for both builds, and the eighteen tests of the plan pass there too (throughput takes five minutes on Verilator). The review tests have not been run on Verilator. Coverage has not yet been collected.
+The eighteen tests of the plan were run on the simulator and pass. The five review tests pass. Run four at a time on eight cores they take about two minutes together, and each takes between 15 and 60 seconds, throughput being the longest. The testbench was also built on Verilator for both builds, and the eighteen tests of the plan pass there too (throughput takes five minutes on Verilator). The review tests have not been run on Verilator. Coverage has not yet been collected.
 
 Known issues
 ------------
@@ -241,17 +265,17 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The coverage target (line and branch coverage with Verilator, 90 percent) is not added yet.
      - Not built yet.
    * - \-
-     - The reconfiguration target of 1,000 random stage-and-commit operations under full load is not run. recfg_basic commits 26 remaps under load with no lossless drop or reorder.
-     - The test is sized for the CI time so far.
+     - Not covered by a top-level test: a multicast remap, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
+     - A multicast remap test is not written yet. Saturation is out of reach of simulation.
    * - \-
-     - Not yet covered by a top-level test: HOLD_PENDING and STAGING refusals, the pending and watermark registers, PSTRB, PSLVERR for unmapped and read-only addresses at the top level, histogram clear and saturation, a multicast flood, a multicast remap, order of frames from several ingress ports meeting in one queue, and remaps that move a flow to another egress port.
-     - Tests not written yet.
+     - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
+     - The flood is limited by the DU ingress rate.
+   * - recfg_random
+     - Under random remaps at full load (seed 47, first near operation 270), frames of some keys stay parked long after every frame fenced in their old queues has left, later frames of the same port pass them in the new queue, a re-stage of such a key is refused with HOLD_PENDING, and two lossless frames on RU port 7 leave up to 200 cycles past their residence bound.
+     - Open. Not yet known whether the design holds too long or the testbench misses a fenced frame.
    * - \-
      - The reference model computes free shared space from the partition targets, not the carved amounts, so while a shrink below occupancy is pending it can overestimate free cells by the shrink and expect a lossy frame that the design rightly drops.
      - The model does not follow the carve.
    * - \-
      - A lossy frame for which either outcome is accepted stays charged in the model if the design dropped it, and is not charged if the design kept it, so the model can be optimistic by up to one frame's cells afterwards.
      - The model does not learn an uncertain frame's outcome.
-   * - review_pause_after_select
-     - A lossless frame selected while a lower-class frame is on the wire starts although its priority was paused after the selection, and with the port disabled by a commit instead it is still sent after its queue was flushed.
-     - Open. With 5 beats of the lower-class frame left, the egress FIFO had room for the lossless frame's first cell, so its read, which the specification counts as its start, may have been issued before the pause. The test must hold back that read before its expectation follows the specification, and the design's behaviour with the read held back is not yet known.

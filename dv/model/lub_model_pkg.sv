@@ -416,6 +416,8 @@ package lub_model_pkg;
       commit_window = 1'b0;
       log_keys.delete();
       remap_epoch.delete();
+      remap_epochs.delete();
+      hold_end.delete();
       foreach (queue_min_used[q]) begin
         queue_min_used[q] = 0;
         queue_shared_used[q] = 0;
@@ -736,13 +738,17 @@ package lub_model_pkg;
       return COMMIT_OK;
     endfunction
 
-    // keys whose queue changed, with the epoch of the change
+    // keys whose queue changed, with the epochs of the changes, and the cycle by which each hold
+    // was seen to end
     int remap_epoch[int];
+    int remap_epochs[int][$];
+    longint hold_end[int][int];
 
     function void commit_accept();
       foreach (log_keys[i]) begin
         if (makes_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow)) begin
           remap_epoch[log_keys[i][19:0]] = (epoch + 1) & 16'hFFFF;
+          remap_epochs[log_keys[i][19:0]].push_back((epoch + 1) & 16'hFFFF);
         end
       end
       epoch = (epoch + 1) & 16'hFFFF;
@@ -1109,9 +1115,21 @@ package lub_model_pkg;
       if (result != null) uncharge(frame, result);
     endfunction
 
-    // a frame that may have waited in a remap hold
-    function bit held(lub_outcome result);
-      return remap_epoch.exists(result.key) && remap_epoch[result.key] == result.epoch;
+    // a frame that may have waited in a remap hold: each hold parks the frames of its key from
+    // its epoch on, until it is known to have ended
+    function bit held(lub_outcome result, longint first_cycle);
+      int hold_epoch;
+      if (!remap_epochs.exists(result.key)) return 1'b0;
+      foreach (remap_epochs[result.key][i]) begin
+        hold_epoch = remap_epochs[result.key][i];
+        if (!epoch_at_or_past(16'(result.epoch), 16'(hold_epoch))) continue;
+        if (hold_end.exists(result.key) && hold_end[result.key].exists(hold_epoch) &&
+            first_cycle > hold_end[result.key][hold_epoch]) begin
+          continue;
+        end
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
 

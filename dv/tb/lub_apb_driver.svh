@@ -17,7 +17,7 @@ class lub_apb_driver;
   // one APB4 transfer; aborted when the register-domain reset comes first
   task transfer(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
                 output bit [31:0] rdata, output bit error, output bit aborted,
-                input bit release_reset = 1'b0);
+                input bit release_reset = 1'b0, input bit [2:0] prot = 3'h0);
     int waited;
     busy = 1'b1;
     rdata = '0;
@@ -31,7 +31,7 @@ class lub_apb_driver;
     vif.paddr   <= addr;
     vif.pwdata  <= write ? wdata : 32'h0;
     vif.pstrb   <= write ? strb : 4'h0;
-    vif.pprot   <= 3'h0;
+    vif.pprot   <= prot;
     @(posedge vif.pclk);
     if (!vif.presetn) aborted = 1'b1;
     else begin

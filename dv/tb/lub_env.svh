@@ -1,3 +1,12 @@
+// a remap hold of an accepted commit; its fence is known once the commit has completed
+class lub_hold;
+  int log_key;
+  int epoch;
+  int old_queues[$];
+  longint accept_cycle;
+  longint fence_cycle;
+endclass
+
 class lub_env;
   virtual lub_port_if port_vif[NumPorts];
   virtual lub_apb_if apb_vif;
@@ -25,8 +34,7 @@ class lub_env;
 
   lub_flow plan[$];
   int epoch;
-  int hold_queues[int][$];
-  longint hold_fence[int];
+  lub_hold holds[$];
   int last_cross_time[NumPorts];
 
   function new(bit mcast_en, bit shaper_en, bit hist_en);
@@ -175,6 +183,18 @@ class lub_env;
     model.write_reg(addr, data);
   endtask
 
+  // a write of some bytes: the model keeps the others
+  task write_strobed(bit [15:0] addr, bit [31:0] data, bit [3:0] strobes);
+    bit [31:0] old;
+    bit [31:0] mask;
+    bit [31:0] merged;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobes[b]}};
+    merged = data;
+    if (model.predict_read(addr, old)) merged = (old & ~mask) | (data & mask);
+    apb.reg_write(addr, data, strobes);
+    model.write_reg(addr, merged);
+  endtask
+
   task read(bit [15:0] addr, output bit [31:0] data);
     apb.reg_read(addr, data);
   endtask
@@ -258,26 +278,126 @@ class lub_env;
       fail($sformatf("abort returned error %0d, expected %0d", error, expected));
   endtask
 
+  // remap holds: released once every frame fenced in their old queues has left
+  function bit hold_released(int log_key);
+    for (int i = holds.size() - 1; i >= 0; i--) begin
+      if (holds[i].log_key != log_key) continue;
+      if (holds[i].fence_cycle < 0) return 1'b0;
+      if (scoreboard.pending_before(holds[i].old_queues, holds[i].fence_cycle) > 0) return 1'b0;
+      model.hold_end[log_key&32'hF_FFFF][holds[i].epoch] = cycle_count;
+      holds.delete(i);
+    end
+    return 1'b1;
+  endfunction
+
+  // a frame of the old epoch that cannot have left an old queue keeps the hold
+  function bit hold_certain(int log_key);
+    foreach (holds[i]) begin
+      if (holds[i].log_key == log_key &&
+          scoreboard.paused_in_queue(holds[i].old_queues, holds[i].accept_cycle)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // holds seen to have ended let the later frames of their keys be checked in full
+  function void sweep_holds();
+    int keys[$];
+    foreach (holds[i]) if (!(holds[i].log_key inside {keys})) keys.push_back(holds[i].log_key);
+    foreach (keys[i]) void'(hold_released(keys[i]));
+  endfunction
+
+  function void report_holds();
+    foreach (model.log_keys[i]) begin
+      $display("staged key %h", model.log_keys[i]);
+      foreach (holds[h]) begin
+        if (holds[h].log_key != model.log_keys[i]) continue;
+        $display("  hold accepted at %0d, fenced at %0d, old queues %p", holds[h].accept_cycle,
+                 holds[h].fence_cycle, holds[h].old_queues);
+        foreach (holds[h].old_queues[q]) scoreboard.report_queue(holds[h].old_queues[q]);
+      end
+      if (model.hold_end.exists(model.log_keys[i] & 32'hF_FFFF))
+        $display("  holds seen ended %p", model.hold_end[model.log_keys[i]&32'hF_FFFF]);
+    end
+  endfunction
+
+  function void holds_completed();
+    foreach (holds[i]) if (holds[i].fence_cycle < 0) holds[i].fence_cycle = cycle_count;
+  endfunction
+
+  // the holds that the staged entries would make
+  function void staged_holds(ref lub_hold made[$]);
+    lub_bank old_bank;
+    lub_staged old_regs;
+    lub_hold hold;
+    made.delete();
+    old_bank = model.bank[model.epoch&1];
+    old_regs = model.regs[model.epoch&1];
+    foreach (model.log_keys[i]) begin
+      if (model.makes_hold(
+              model.log_keys[i], old_bank, old_regs, model.bank[(model.epoch+1)&1], model.shadow
+          )) begin
+        hold = new();
+        hold.log_key = model.log_keys[i];
+        model.key_queues(old_bank, old_regs, model.log_keys[i], hold.old_queues);
+        hold.fence_cycle = -1;
+        made.push_back(hold);
+      end
+    end
+  endfunction
+
   // commit: returns the error; on success the epoch is in this.epoch
-  task commit(bit [9:0] ports, output int error, input int expect_error = -1);
+  task commit(bit [9:0] ports, output int error, input int expect_error = -1,
+              input bit staging_ok = 1'b0);
     int expected;
     int over;
     int over_index;
     int expected_over;
     int expected_index;
     int new_epoch;
+    int held;
     bit busy_possible;
+    bit released[int];
+    longint start;
+    lub_hold made[$];
     busy_possible = model.commit_pending;
     expected = model.check_commit(ports, expected_over, expected_index);
+    sweep_holds();
+    foreach (model.log_keys[i]) released[model.log_keys[i]] = hold_released(model.log_keys[i]);
+    start = cycle_count;
     scoreboard.open_window();
     apb.commit(ports, new_epoch, error, over, over_index);
 
     // the previous commit may have completed since the model last looked
     if (busy_possible && error != COMMIT_BUSY) begin
       model.commit_complete();
+      holds_completed();
       expected = model.check_commit(ports, expected_over, expected_index);
     end
+
+    // HOLD_PENDING is certain while a fenced frame cannot have left, and possible until all have
+    if (expected == COMMIT_OK) begin
+      held = 0;
+      foreach (model.log_keys[i]) begin
+        if (released.exists(model.log_keys[i]) && released[model.log_keys[i]]) continue;
+        if (hold_certain(model.log_keys[i])) held = 1;
+        else if (held == 0 && !hold_released(model.log_keys[i])) held = 2;
+      end
+      if (held == 1 || (held == 2 && error == COMMIT_HOLD_PENDING)) expected = COMMIT_HOLD_PENDING;
+    end
+
+    if (error == COMMIT_HOLD_PENDING && expected != COMMIT_HOLD_PENDING) report_holds();
+
+    // a staging command still running refuses the commit, which only timing can show
+    if (staging_ok && error == COMMIT_STAGING) expected = COMMIT_STAGING;
+    if (error == COMMIT_OK && expected == COMMIT_OK) staged_holds(made);
     scoreboard.close_window(error == COMMIT_OK);
+    foreach (made[i]) begin
+      made[i].accept_cycle = start;
+      made[i].epoch = model.epoch;
+      holds.push_back(made[i]);
+    end
     coverage.sample_commit(error);
     if (expect_error >= 0 && error != expect_error) begin
       fail($sformatf(
@@ -309,6 +429,7 @@ class lub_env;
     bit done;
     apb.wait_applied(wait_epoch, polls);
     apb.wait_commit_done(done);
+    if (done) holds_completed();
 
     // a commit that never completes is reported once, not again at every later stage
     model.commit_complete();
@@ -334,28 +455,18 @@ class lub_env;
   task remap(int port, int flow, int queue, int cls, output bit accepted);
     int error;
     int key;
-    int old_queues[$];
     longint start;
     key = {4'(port), 16'(flow)};
 
     // a hold of the last remap lasts until its old queues have sent what they held then
-    if (hold_fence.exists(key)) begin
-      start = cycle_count;
-      while (scoreboard.pending_before(
-          hold_queues[key], hold_fence[key]
-      ) > 0 && cycle_count - start < 20000) begin
-        cycles(64);
-      end
-    end
-    model.key_queues(model.active_bank(model.epoch), model.active_regs(), key, old_queues);
+    start = cycle_count;
+    while (!hold_released(key) && cycle_count - start < 20000) cycles(64);
     stage_flow(port, flow, KIND_UNICAST, queue, cls, 0, error);
     commit(10'(1 << port), error);
     accepted = error == COMMIT_OK;
     if (accepted) begin
       wait_applied(epoch);
       check_cross(port);
-      hold_queues[key] = old_queues;
-      hold_fence[key]  = cycle_count;
     end
   endtask
 
@@ -472,6 +583,7 @@ class lub_env;
       fail($sformatf(
            "drain: %0d frames still outstanding after %0d cycles", scoreboard.outstanding(), limit
            ));
+      scoreboard.report_outstanding();
     end
     cycles(200);
   endtask
@@ -501,15 +613,18 @@ class lub_env;
     end
     foreach (expected_queues[q]) begin
       if (!queues[q]) continue;
-      check_counter(queue_reg(q, QueueEnqFrames), expected_queues[q].enq_frames,
-                    expected_queues[q].enq_frames, "ENQ_FRAMES", q);
-      check_counter(queue_reg(q, QueueDeqFrames), expected_queues[q].deq_frames,
-                    expected_queues[q].deq_frames, "DEQ_FRAMES", q);
+      check_counter(queue_reg(q, QueueEnqFrames),
+                    expected_queues[q].enq_frames - expected_queues[q].either_frames,
+                    expected_queues[q].enq_frames + expected_queues[q].either_frames, "ENQ_FRAMES", q);
+      check_counter(queue_reg(q, QueueDeqFrames),
+                    expected_queues[q].deq_frames - expected_queues[q].either_frames,
+                    expected_queues[q].deq_frames + expected_queues[q].either_frames, "DEQ_FRAMES", q);
       check_counter(queue_reg(q, QueueDropFrames), expected_queues[q].drop_frames,
                     expected_queues[q].drop_frames + expected_queues[q].drop_frames_extra,
                     "DROP_FRAMES", q);
-      check_counter(queue_reg(q, QueueEnqBytes), expected_queues[q].enq_bytes,
-                    expected_queues[q].enq_bytes, "ENQ_BYTES", q);
+      check_counter(queue_reg(q, QueueEnqBytes),
+                    expected_queues[q].enq_bytes - expected_queues[q].either_bytes,
+                    expected_queues[q].enq_bytes + expected_queues[q].either_bytes, "ENQ_BYTES", q);
     end
   endtask
 

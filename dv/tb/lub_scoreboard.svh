@@ -25,6 +25,8 @@ typedef struct {
   longint drop_frames;
   longint drop_frames_extra;
   longint enq_bytes;
+  longint either_frames;
+  longint either_bytes;
 } queue_counts_t;
 
 class lub_scoreboard;
@@ -33,6 +35,9 @@ class lub_scoreboard;
 
   lub_frame sent[int];
   lub_frame active[int];
+
+  // frames the model admits or may admit that have not yet left every queue
+  bit open_frames[int];
   lub_frame pending[$];
   bit window_open;
 
@@ -133,8 +138,12 @@ class lub_scoreboard;
     if (!frame.resync) coverage.sample_frame(frame);
     if (result.verdict == VERDICT_DROP) begin
       coverage.sample_drop(result.drop);
+      // the verdict alone fails a frame that comes out, so its bytes are not kept
+      frame.data.delete();
+      frame.keeps.delete();
       return;
     end
+    open_frames[frame.id] = 1'b1;
     if (log_rates) begin
       foreach (result.outcomes[0].queues[i]) begin
         offered_port.push_back(result.outcomes[0].queues[i] / NumPrios);
@@ -143,7 +152,7 @@ class lub_scoreboard;
       end
     end
     if (result.outcomes.size() == 1 && result.verdict == VERDICT_ADMIT && !model.held(
-            result.outcomes[0]
+            result.outcomes[0], frame.first_cycle
         )) begin
       foreach (result.outcomes[0].queues[i]) begin
         key = frame.port * 128 + result.outcomes[0].queues[i];
@@ -218,6 +227,7 @@ class lub_scoreboard;
     foreach (active[id]) active[id].cut = 1'b1;
     while (pending.size() > 0) process(pending.pop_front());
     window_open = 1'b0;
+    open_frames.delete();
     expected.delete();
     last_queue_arrival.delete();
     last_flow_arrival.delete();
@@ -351,7 +361,7 @@ class lub_scoreboard;
         if (candidate / NumPrios != port) continue;
         key = frame.port * 128 + candidate;
         in_order = !last_queue_arrival.exists(key) || last_queue_arrival[key] < result.arrival ||
-            model.held(result.outcomes[i]);
+            model.held(result.outcomes[i], frame.first_cycle);
         if (outcome == null || (in_order && !chosen_in_order)) begin
           outcome = result.outcomes[i];
           queue = candidate;
@@ -376,7 +386,7 @@ class lub_scoreboard;
 
     // order per ingress port and queue, except for frames a remap hold may have kept back
     key  = frame.port * 128 + queue;
-    held = model.held(outcome);
+    held = model.held(outcome, frame.first_cycle);
     if (!held && last_queue_arrival.exists(key) && result.arrival <= last_queue_arrival[key]) begin
       fail($sformatf(
            "port %0d sent %s out of order in queue %0d (arrival %0d after %0d)",
@@ -386,6 +396,7 @@ class lub_scoreboard;
            result.arrival,
            last_queue_arrival[key]
            ));
+      report_hold(outcome, frame.first_cycle);
     end
     if (!held) last_queue_arrival[key] = result.arrival;
     if (expected.exists(key) && !held) begin
@@ -484,8 +495,18 @@ class lub_scoreboard;
     queue_bytes[queue] += data.size();
     queue_frames[queue]++;
     coverage.sample_egress(port, queue, outcome.lossless, outcome.entry.kind == KIND_MULTICAST);
-    if (result.delivered_copies + result.flushed.size() >= result.copies_left)
-      model.release_frame(result);
+    if (result.delivered_copies + result.flushed.size() >= result.copies_left) done(result);
+  endfunction
+
+  // the last copy has left or was flushed: the charges return and the bytes are no longer needed
+  function void done(lub_model_frame result);
+    model.release_frame(result);
+    open_frames.delete(result.id);
+    if (sent.exists(result.id)) begin
+      sent[result.id].data.delete();
+      sent[result.id].keeps.delete();
+      sent[result.id].idle_after.delete();
+    end
   endfunction
 
   function void check_bound(lub_egress_record record);
@@ -537,7 +558,8 @@ class lub_scoreboard;
 
   // frames of a queue flushed by a drain or a disabled queue
   function void flush_queue(int queue);
-    foreach (model.frames[id]) begin
+    lub_model_frame finished[$];
+    foreach (open_frames[id]) begin
       lub_model_frame result;
       result = model.frames[id];
       if (result.reset_era != model.reset_era || result.verdict == VERDICT_DROP) continue;
@@ -549,19 +571,21 @@ class lub_scoreboard;
               )) begin
             result.flushed[queue] = 1'b1;
             if (result.delivered_copies + result.flushed.size() >= result.copies_left) begin
-              model.release_frame(result);
+              finished.push_back(result);
             end
           end
         end
       end
     end
+    foreach (finished[i]) done(finished[i]);
   endfunction
 
-  // frames for these queues that ended by a cycle and have not left them
+  // frames for these queues that ended by a cycle and have not left them; a frame that a later
+  // frame of its port has passed in its queue was dropped, since per-port order is checked
   function int pending_before(int queues[$], longint cycle);
     int count;
     count = 0;
-    foreach (model.frames[id]) begin
+    foreach (open_frames[id]) begin
       lub_model_frame result;
       result = model.frames[id];
       if (result.reset_era != model.reset_era || result.verdict == VERDICT_DROP) continue;
@@ -569,7 +593,13 @@ class lub_scoreboard;
       foreach (result.outcomes[i]) begin
         foreach (result.outcomes[i].queues[j]) begin
           int queue;
+          int key;
           queue = result.outcomes[i].queues[j];
+          key = result.port * 128 + queue;
+          if (!model.held(result.outcomes[i], result.first_cycle) && last_queue_arrival.exists(key) &&
+              last_queue_arrival[key] > result.arrival) begin
+            continue;
+          end
           if (queue inside {queues} && !result.sent_queues.exists(
                   queue
               ) && !result.flushed.exists(
@@ -583,11 +613,34 @@ class lub_scoreboard;
     return count;
   endfunction
 
+  // an admitted frame that ended before a cycle still waits in one of these queues, its priority
+  // paused since it arrived, so it has not been taken from the queue
+  function bit paused_in_queue(int queues[$], longint accepted);
+    foreach (open_frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.reset_era != model.reset_era || result.verdict != VERDICT_ADMIT) continue;
+      if (result.last_cycle >= accepted || result.outcomes.size() != 1) continue;
+      foreach (result.outcomes[0].queues[j]) begin
+        int queue;
+        queue = result.outcomes[0].queues[j];
+        if (!(queue inside {queues}) || result.sent_queues.exists(queue) ||
+            result.flushed.exists(queue)) begin
+          continue;
+        end
+        if (paused_throughout(queue / NumPrios, queue % NumPrios, result.last_cycle, cycle_count)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // frames still expected somewhere
   function int outstanding();
     int count;
     count = active.size() + pending.size();
-    foreach (model.frames[id]) begin
+    foreach (open_frames[id]) begin
       lub_model_frame result;
       result = model.frames[id];
       if (result.reset_era == model.reset_era && result.verdict == VERDICT_ADMIT &&
@@ -596,6 +649,66 @@ class lub_scoreboard;
       end
     end
     return count;
+  endfunction
+
+  // after a drain, a frame that may have been dropped and never left was dropped: its charges
+  // return in the model
+  function void settle_dropped();
+    lub_model_frame finished[$];
+    foreach (open_frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.verdict == VERDICT_MAYBE && result.delivered_copies == 0 &&
+          result.flushed.size() == 0) begin
+        finished.push_back(result);
+      end
+    end
+    foreach (finished[i]) done(finished[i]);
+  endfunction
+
+  // the remap history of a frame's key, for the report of an order fault
+  function void report_hold(lub_outcome outcome, longint first_cycle);
+    $display("key %h of the frame: epoch %0d, first beat at %0d", outcome.key, outcome.epoch,
+             first_cycle);
+    if (model.remap_epochs.exists(outcome.key))
+      $display("  remapped at epochs %p", model.remap_epochs[outcome.key]);
+    if (model.hold_end.exists(outcome.key))
+      $display("  holds seen ended %p", model.hold_end[outcome.key]);
+  endfunction
+
+  // the frames still expected in a queue, for the report of a refused commit
+  function void report_queue(int queue, int limit = 6);
+    int shown;
+    shown = 0;
+    foreach (open_frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      foreach (result.outcomes[i]) begin
+        if (queue inside {result.outcomes[i].queues} && !result.sent_queues.exists(queue) &&
+            shown++ < limit) begin
+          $display("  queue %0d still expects frame %0d of port %0d, in at %0d, epoch %0d, verdict %s",
+                   queue, id, result.port, result.last_cycle, result.outcomes[i].epoch,
+                   result.verdict.name());
+        end
+      end
+    end
+  endfunction
+
+  // a few of the frames still expected, for the report of a drain that did not finish
+  function void report_outstanding(int limit = 8);
+    int shown;
+    shown = 0;
+    foreach (open_frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.reset_era != model.reset_era || result.verdict != VERDICT_ADMIT) continue;
+      if (result.delivered_copies + result.flushed.size() >= result.copies_left) continue;
+      if (shown++ >= limit) break;
+      $display("outstanding: frame %0d of port %0d, %0d bytes, in at %0d, queue %0d of epoch %0d, %0d of %0d copies sent",
+               id, result.port, result.length, result.last_cycle, result.outcomes[0].queues.size() > 0 ?
+               result.outcomes[0].queues[0] : -1, result.outcomes[0].epoch, result.delivered_copies,
+               result.copies_left);
+    end
   endfunction
 
   // every frame accounted for, and the expected counters
@@ -688,6 +801,20 @@ class lub_scoreboard;
         if (outcome.entry.kind == KIND_UNICAST) queues[queue].enq_bytes += result.length;
         ports[queue/NumPrios].tx_frames++;
         ports[queue/NumPrios].tx_bytes += result.length;
+
+        // a frame of the commit window that either epoch sends from this port names either queue
+        foreach (result.outcomes[i]) begin
+          foreach (result.outcomes[i].queues[j]) begin
+            int other;
+            other = result.outcomes[i].queues[j];
+            if (result.outcomes[i].drop == DROP_NONE && other != queue && other / NumPrios == queue / NumPrios) begin
+              queues[queue].either_frames++;
+              queues[queue].either_bytes += result.length;
+              queues[other].either_frames++;
+              queues[other].either_bytes += result.length;
+            end
+          end
+        end
       end
       foreach (result.flushed[queue]) begin
         queues[queue].enq_frames++;

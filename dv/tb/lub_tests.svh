@@ -1107,6 +1107,7 @@ class lub_test_drain_port extends lub_test;
 endclass
 
 `include "lub_tests_review.svh"
+`include "lub_tests_more.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1114,6 +1115,15 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_mcast_drain review_mcast_drain;
   lub_test_review_reset_cut_frame review_reset_cut_frame;
   lub_test_review_partition_change review_partition_change;
+  lub_test_recfg_refusals recfg_refusals;
+  lub_test_pending_watermark pending_watermark;
+  lub_test_apb_access apb_access;
+  lub_test_histogram_clear histogram_clear;
+  lub_test_mcast_flood mcast_flood;
+  lub_test_ingress_order ingress_order;
+  lub_test_remap_port_move remap_port_move;
+  lub_test_recfg_random recfg_random;
+  lub_test_remap_idle_old_queue remap_idle_old_queue;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1219,6 +1229,42 @@ function automatic lub_test make_test(string name, lub_env env);
     "review_partition_change": begin
       review_partition_change = new(env);
       return review_partition_change;
+    end
+    "recfg_refusals": begin
+      recfg_refusals = new(env);
+      return recfg_refusals;
+    end
+    "pending_watermark": begin
+      pending_watermark = new(env);
+      return pending_watermark;
+    end
+    "apb_access": begin
+      apb_access = new(env);
+      return apb_access;
+    end
+    "histogram_clear": begin
+      histogram_clear = new(env);
+      return histogram_clear;
+    end
+    "mcast_flood": begin
+      mcast_flood = new(env);
+      return mcast_flood;
+    end
+    "ingress_order": begin
+      ingress_order = new(env);
+      return ingress_order;
+    end
+    "remap_port_move": begin
+      remap_port_move = new(env);
+      return remap_port_move;
+    end
+    "recfg_random": begin
+      recfg_random = new(env);
+      return recfg_random;
+    end
+    "remap_idle_old_queue": begin
+      remap_idle_old_queue = new(env);
+      return remap_idle_old_queue;
     end
     default: return null;
   endcase

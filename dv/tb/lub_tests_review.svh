@@ -169,27 +169,39 @@ class lub_test_review_pause_after_select extends lub_test_review;
     super.new(env);
   endfunction
 
-  // a 9,216-byte lossy frame held near its end on RU port 0, a lossless frame selected behind it
-  task hold_on_wire(output int strict_id);
-    lub_frame big;
-    lub_frame strict;
+  // bytes of the frame on the wire of RU port 0 not yet taken by the MAC
+  function int wire_bytes_left(int size);
+    return env.monitor[0].presented ? size - env.monitor[0].data.size() : 0;
+  endfunction
+
+  // a 9,216-byte lossy frame on the wire of RU port 0, a lossless frame enqueued behind it
+  task select_behind_wire(output lub_frame big, output lub_frame strict);
     big = flow_frame(lossy, 9216);
     strict = flow_frame(lossless, 512);
-    strict_id = strict.id;
     env.driver[8].put(big);
-    while (env.monitor[0].data.size() <= 2000) @(posedge env.ctrl_vif.clk);
+    while (!(env.monitor[0].presented && env.monitor[0].data.size() >= 64))
+      @(posedge env.ctrl_vif.clk);
     env.driver[8].put(strict);
-    while (env.monitor[0].data.size() < 9216 - 40) @(posedge env.ctrl_vif.clk);
-    env.stall_ok = 1'b1;
-    env.monitor[0].set_ready(0);
-    env.cycles(200);
-    if (cycle_seen(0, strict_id) >= 0)
-      fail("the lossless frame started before the lossy one ended");
+    wait (env.scoreboard.sent.exists(strict.id));
+
+    // the budget from the last beat in to the scheduler's selection is 28 cycles
+    while (cycle_count < strict.last_cycle + 40) @(posedge env.ctrl_vif.clk);
+  endtask
+
+  // the lossless frame has left its queue for sending, as far as the registers tell
+  task report_selection(string when);
+    bit [31:0] frames;
+    longint unsigned taken;
+    env.read(queue_reg(6, QueueFrames), frames);
+    env.apb.read_counter(queue_reg(6, QueueDeqFrames), taken);
+    $display("%s: QUEUE_FRAMES[6] %0d, DEQ_FRAMES[6] %0d", when, frames[15:0], taken);
   endtask
 
   task body();
-    int strict_id;
+    lub_frame big;
+    lub_frame strict;
     int error;
+    int left;
     longint released;
     longint started;
     lossy = make_flow(8, 1'b0, 0, 1'b1, 1, KIND_UNICAST, 1, 1);
@@ -202,44 +214,72 @@ class lub_test_review_pause_after_select extends lub_test_review;
     env.apply_plan(env.plan);
     start_watch(10'h001);
 
-    // paused after selection: it waits, then starts once the pause clears
-    hold_on_wire(strict_id);
+    // paused after selection and long before its start: it waits, then starts once the pause clears
+    env.stall_ok = 1'b1;
+    select_behind_wire(big, strict);
     env.pause.set_bit(0, 6, 1'b1);
-    env.cycles(4);
-    env.monitor[0].set_ready(100);
+    left = wire_bytes_left(9216);
+    $display("priority 6 paused %0d cycles after the lossless frame's last beat, %0d bytes of the lossy frame left",
+             cycle_count - strict.last_cycle, left);
+    if (left < 4096) fail($sformatf("only %0d bytes of the lossy frame were left at the pause", left));
+    if (cycle_seen(0, strict.id) >= 0) fail("the lossless frame started before the pause");
+    report_selection("at the pause");
     env.cycles(3000);
-    if (cycle_seen(0, strict_id) >= 0) begin
+    if (cycle_seen(0, big.id) < 0) fail("the lossy frame did not end during the pause");
+    if (cycle_seen(0, strict.id) >= 0) begin
       fail($sformatf(
            "the selected lossless frame started at %0d while priority 6 was paused",
            cycle_seen(
-               0, strict_id
+               0, strict.id
            )
            ));
     end
+    report_selection("after 3,000 paused cycles");
     released = cycle_count;
     env.pause.set_bit(0, 6, 1'b0);
     env.stall_ok = 1'b0;
     env.drain();
-    started = cycle_seen(0, strict_id);
+    started = cycle_seen(0, strict.id);
     if (started < 0) fail("the selected lossless frame never started after the pause cleared");
     else if (started < released)
       fail("the selected lossless frame started before the pause cleared");
 
-    // port disabled by a commit after selection: nothing of the selected frame leaks
-    hold_on_wire(strict_id);
+    // port disabled by a commit accepted long before the start: the frame is returned unsent
     env.write(RegPortEnable, 10'h3FE);
+    env.stall_ok = 1'b1;
+    select_behind_wire(big, strict);
     env.commit(10'h001, error, COMMIT_OK);
-    env.cycles(4);
-    env.monitor[0].set_ready(100);
+    left = wire_bytes_left(9216);
+    $display("commit accepted by %0d cycles after the lossless frame's last beat, %0d bytes of the lossy frame left",
+             cycle_count - strict.last_cycle, left);
+    if (left < 1024)
+      fail($sformatf("only %0d bytes of the lossy frame were left at the commit", left));
+    if (cycle_seen(0, strict.id) >= 0) fail("the lossless frame started before the commit");
     env.wait_applied(env.epoch);
     for (int q = 0; q < NumPrios; q++) env.scoreboard.flush_queue(q);
     env.cycles(500);
-    if (cycle_seen(0, strict_id) >= 0) fail("the selected frame started on the disabled port");
+    if (cycle_seen(0, big.id) < 0) fail("the lossy frame on the wire was not finished");
+    if (cycle_seen(0, strict.id) >= 0) fail("the selected frame started on the disabled port");
     for (int q = 0; q < NumPrios; q++)
       env.expect_reg(queue_reg(q, QueueDepth), 0, 32'h7FFF, $sformatf("QUEUE_DEPTH[%0d]", q));
     env.expect_reg(RegFreeCells, NumCells, 32'h7FFF, "FREE_CELLS");
     env.stall_ok = 1'b0;
     env.drain();
+    env.check_empty();
+
+    // enabled again: new frames leave, the returned frame never does
+    env.write(RegPortEnable, 10'h3FF);
+    env.commit_and_wait(10'h001);
+    for (int i = 0; i < 4; i++) begin
+      env.driver[8].put(flow_frame(lossy, 300 + 100 * i));
+      env.driver[8].put(flow_frame(lossless, 200 + 50 * i));
+    end
+    env.drain();
+    env.cycles(1000);
+    if (cycle_seen(0, strict.id) >= 0) fail("the returned frame was sent after the port was enabled");
+    if (seen_ids[0].size() != 11)
+      fail($sformatf("port 0 sent %0d frames, expected 11", seen_ids[0].size()));
+    env.check_counters(10'h101, env.queues_of(10'h001));
     env.check_empty();
   endtask
 endclass
