@@ -1,7 +1,7 @@
 Registers
 =========
 
-The register port is a 32-bit APB4 slave on ``pclk_i``. Addresses are byte addresses on a 16-bit ``paddr_i``, and every register is one aligned 32-bit word. Reserved bits read as zero and ignore writes.
+The register port is a 32-bit APB4 slave on ``pclk_i``. Addresses are byte addresses on a 16-bit ``paddr_i``, and every register is one aligned 32-bit word. An address whose two low bits are not zero is unmapped. Reserved bits read as zero and ignore writes.
 
 Access rules
 ------------
@@ -88,7 +88,7 @@ Global registers
      - HIST_BIN_WIDTH
      - RW
      - 4
-     - [15:0] width of a residence-time histogram bin in cycles. A width of 0 is taken as 1.
+     - [15:0] width of a residence-time histogram bin in cycles. A width of 0 reads back as 0 and is taken as 1.
 
 Staging and commit
 ------------------
