@@ -1,14 +1,3 @@
-# core and register clocks, 400 MHz at most (times in ps)
-set core_period 2500
-set apb_period 2500
-create_clock -name core_clk -period $core_period [get_ports clk_i]
-create_clock -name apb_clk -period $apb_period [get_ports pclk_i]
-set_clock_uncertainty 50 [all_clocks]
-
-# the two domains meet only through synchronizer wrappers
-set_clock_groups -asynchronous -group core_clk -group apb_clk
-
-# port timing as shares of the period
 proc ports_matching {ports patterns} {
   set matching {}
   foreach port $ports {
@@ -21,6 +10,23 @@ proc ports_matching {ports patterns} {
   }
   return $matching
 }
+
+# core and register clocks, 400 MHz at most (times in ps)
+set core_period 2500
+set apb_period 2500
+create_clock -name core_clk -period $core_period [get_ports clk_i]
+
+# a unit laid out alone has the core clock only
+set apb_clock_port [ports_matching [all_inputs] pclk_i]
+if {[llength $apb_clock_port] > 0} {
+  create_clock -name apb_clk -period $apb_period $apb_clock_port
+
+  # the two domains meet only through synchronizer wrappers
+  set_clock_groups -asynchronous -group core_clk -group apb_clk
+}
+set_clock_uncertainty 50 [all_clocks]
+
+# port timing as shares of the period
 set apb_names {presetn_i paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i* prdata_o* pready_o pslverr_o}
 set inputs [all_inputs -no_clocks]
 set apb_inputs [ports_matching $inputs $apb_names]
@@ -38,13 +44,15 @@ set_input_delay -max [expr {0.3 * $core_period}] -clock core_clk $core_inputs
 set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $core_inputs
 set_output_delay -max [expr {0.3 * $core_period}] -clock core_clk $core_outputs
 set_output_delay -min 0 -clock core_clk $core_outputs
-set_input_delay -max [expr {0.3 * $apb_period}] -clock apb_clk $apb_inputs
-set_input_delay -min [expr {0.05 * $apb_period}] -clock apb_clk $apb_inputs
-set_output_delay -max [expr {0.3 * $apb_period}] -clock apb_clk $apb_outputs
-set_output_delay -min 0 -clock apb_clk $apb_outputs
+if {[llength $apb_clock_port] > 0} {
+  set_input_delay -max [expr {0.3 * $apb_period}] -clock apb_clk $apb_inputs
+  set_input_delay -min [expr {0.05 * $apb_period}] -clock apb_clk $apb_inputs
+  set_output_delay -max [expr {0.3 * $apb_period}] -clock apb_clk $apb_outputs
+  set_output_delay -min 0 -clock apb_clk $apb_outputs
+}
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
 
 # resets are asserted asynchronously and released through the reset synchronizers
-set_false_path -from [get_ports {rst_ni presetn_i}]
+set_false_path -from [ports_matching $inputs {rst_ni presetn_i}]
