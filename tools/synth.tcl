@@ -40,6 +40,10 @@ foreach macro [lsort [glob $lib_dir/fake*.lib]] {
   read_rtl -blackbox [file rootname [file tail $macro]]
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# registers keep the polarity of the source, for the equivalence check
+set_design_rules -same_polarity
+
 if {[info exists ::env(NUM_CORES)]} {
   set_thread_count $::env(NUM_CORES)
 }
@@ -48,6 +52,11 @@ foreach parameter $parameters {
   read_rtl -parameter $parameter
 }
 read_rtl -top $top
+read_rtl -define LUB_RAM_MACROS
+
+# the RAM wrappers map arrays over 4096 bits to the macros; the merge FIFOs of four 1124-bit
+# cells stay registers
+set_memory_limit 4496
 read_list $file_list
 set_reset_inputs {rst_ni presetn_i}
 read_sdc $sdc
@@ -57,5 +66,7 @@ file mkdir $out_dir
 report_results > $out_dir/$top.results.txt
 report_cell_usage > $out_dir/$top.cells.txt
 report_checks -path_count 20 > $out_dir/$top.paths.txt
+report_checks -path_count 1000000 -slack_max 0 -format end > $out_dir/$top.endpoints.txt
 report_estimate > $out_dir/$top.estimate.txt
+report_memories > $out_dir/$top.memories.txt
 write_netlist $out_dir/$top.v
