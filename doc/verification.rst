@@ -259,7 +259,16 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Flushed multicast copies are counted only in cycles without a release, so under sustained full-rate reads a drain's cell return can be delayed.
      - The read-count memory has one read-modify-write port.
    * - \-
-     - Synthesis of the full-size design (make synth) stops, because the RAM wrappers are not yet mapped to the platform's macros. Place and route (make pnr) is not set up. No figure of timing, area or power is claimed.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -547.6 ps at the slow corner over 58,800 failing endpoints, worst in the uplink egress. The layout estimate of the synthesis tool meets the clock by 39 ps. The full design is not laid out.
+     - Paths from the pause inputs and counters, and the fan-out of buffer write data and enables to the macros, are not yet pipelined.
+   * - \-
+     - The merge FIFOs, four cells of 1,124 bits (4,496 bits, ten copies), are registers although above the 4,096-bit line for RAMs.
+     - They are flop FIFOs outside the RAM wrappers. The synthesis memory limit is set to 4,496 bits so that any other larger array stops synthesis.
+   * - \-
+     - The layout of lub_cls (make pnr) does not route: 1,115 faults and unrouted nets at the M4 pins of the register-file macros. An earlier routed netlist of the unit held -302 ps of hold slack at the WC corner on paths from input ports.
+     - Pin access of the platform's register-file macros, and input delays counted from the ideal clock in a unit laid out alone. Two attempts were made.
+   * - \-
+     - Equivalence of a netlist with its RTL has been proved for lub_cls only, by hand, and has no make target.
      - Not built yet.
    * - \-
      - The coverage target (line and branch coverage with Verilator, 90 percent) is not added yet.
