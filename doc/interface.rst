@@ -389,7 +389,7 @@ Remap holds
 
 A staged entry whose frames go to exactly one new queue, and which had some other old queue, gives a remap hold, so that the order of its flow is kept. The old queues of a flow entry are the queue of its old entry, or for a flow that had no entry every queue that the port's committed PCP table reaches. The new queue of a removed flow entry is its PCP fallback. A PCP entry gives a hold keyed by port and PCP. A multicast destination counts as the queue of its class on each member port.
 
-While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table) with the new epoch wait on a side list instead of their queue. When every frame of the old epoch has been enqueued or dropped, the number of frames enqueued so far to each old queue becomes its fence. When every old queue has dequeued (sent or flushed) up to its fence, the side list is appended to the new queue in one step, and later frames go to the queue directly. Other flows in the old and new queues are never held.
+While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table) whose epoch is the commit's or a later one wait on a side list instead of their queue. When every frame of the old epoch has been enqueued or dropped, the number of frames enqueued so far to each old queue becomes the hold's fence for that queue. When every old queue has dequeued (sent or flushed) up to its fence, the side list is appended to the new queue in one step, and later frames go to the queue directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
 
 Enables and flushes
 ~~~~~~~~~~~~~~~~~~~

@@ -323,9 +323,9 @@ module lub_recfg_holds
   lub_epoch_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] epoch_q;
   lub_queue_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] queue_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] mask_q;
-  logic [NUM_DIRS-1:0][LOCAL_QUEUES-1:0][15:0] fence_q;
-  logic [NUM_DIRS-1:0][LOCAL_QUEUES-1:0] passed;
-  logic [NUM_DIRS-1:0][LOCAL_QUEUES-1:0] fence_load;
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0][15:0] fence_q;
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] passed;
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] fence_load;
   logic drain_q;
   logic remap_full_q;
   logic hold_pending_q;
@@ -336,25 +336,25 @@ module lub_recfg_holds
   // fences are passed when the dequeues reach them, in serial order
   always_comb begin
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
-      for (int i = 0; i < int'(LOCAL_QUEUES); i++) begin
-        int unsigned queue;
-        queue = (d == int'(DIR_UL)) ? NUM_DL_QUEUES + i : i;
-        if (queue < NUM_QUEUES) begin
-          passed[d][i] = !epoch_before(deq_frames_i[queue], fence_q[d][i]);
-        end else begin
-          passed[d][i] = 1'b1;
+      for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+        for (int i = 0; i < int'(LOCAL_QUEUES); i++) begin
+          int unsigned queue;
+          queue = (d == int'(DIR_UL)) ? NUM_DL_QUEUES + i : i;
+          if (queue < NUM_QUEUES) begin
+            passed[d][s][i] = !epoch_before(deq_frames_i[queue], fence_q[d][s][i]);
+          end else begin
+            passed[d][s][i] = 1'b1;
+          end
         end
       end
     end
   end
 
+  // old queues of the holds whose commit has just drained
   always_comb begin
-    fence_load = '0;
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
       for (int s = 0; s < int'(NUM_HOLDS); s++) begin
-        if (drain_q && state_q[d][s] == HOLD_ACTIVE) begin
-          fence_load[d] = fence_load[d] | mask_q[d][s];
-        end
+        fence_load[d][s] = (drain_q && state_q[d][s] == HOLD_ACTIVE) ? mask_q[d][s] : '0;
       end
     end
   end
@@ -386,7 +386,6 @@ module lub_recfg_holds
       epoch_q <= '0;
       queue_q <= '0;
       mask_q <= '0;
-      fence_q <= '0;
     end else begin
       drain_q <= drain_i;
 
@@ -400,17 +399,6 @@ module lub_recfg_holds
         end
         if (m_need_q && !free_found) begin
           remap_full_q <= 1'b1;
-        end
-      end
-
-      // fences are taken once the old epoch has left ingress
-      for (int d = 0; d < int'(NUM_DIRS); d++) begin
-        for (int i = 0; i < int'(LOCAL_QUEUES); i++) begin
-          int unsigned queue;
-          queue = (d == int'(DIR_UL)) ? NUM_DL_QUEUES + i : i;
-          if (fence_load[d][i] && queue < NUM_QUEUES) begin
-            fence_q[d][i] <= enq_frames_i[queue];
-          end
         end
       end
 
@@ -440,7 +428,7 @@ module lub_recfg_holds
               end
             end
             HOLD_FENCED: begin
-              if ((mask_q[d][s] & ~passed[d]) == '0) begin
+              if ((mask_q[d][s] & ~passed[d][s]) == '0) begin
                 state_q[d][s] <= HOLD_RELEASING;
               end
             end
@@ -451,6 +439,22 @@ module lub_recfg_holds
               end
             end
           endcase
+        end
+      end
+    end
+  end
+
+  // each hold keeps its own fences, taken once the old epoch of its commit has left ingress, so
+  // that a later commit fencing the same queue cannot move them
+  always_ff @(posedge clk_i) begin
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+        for (int i = 0; i < int'(LOCAL_QUEUES); i++) begin
+          int unsigned queue;
+          queue = (d == int'(DIR_UL)) ? NUM_DL_QUEUES + i : i;
+          if (fence_load[d][s][i] && queue < NUM_QUEUES) begin
+            fence_q[d][s][i] <= enq_frames_i[queue];
+          end
         end
       end
     end

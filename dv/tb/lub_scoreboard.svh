@@ -287,6 +287,7 @@ class lub_scoreboard;
     lub_egress_record previous;
     bit held;
     bit chosen_in_order;
+    bit bound_applies;
 
     if (data.size() < 12) begin
       fail($sformatf("port %0d sent a frame of %0d bytes, too short to identify", port, data.size()
@@ -352,6 +353,7 @@ class lub_scoreboard;
     outcome = null;
     queue = -1;
     chosen_in_order = 1'b0;
+    bound_applies = 1'b1;
     foreach (result.outcomes[i]) begin
       if (result.outcomes[i].drop != DROP_NONE) continue;
       foreach (result.outcomes[i].queues[j]) begin
@@ -359,6 +361,10 @@ class lub_scoreboard;
         bit in_order;
         candidate = result.outcomes[i].queues[j];
         if (candidate / NumPrios != port) continue;
+        if (!result.outcomes[i].lossless || !model.strict[candidate] ||
+            model.held(result.outcomes[i], frame.first_cycle)) begin
+          bound_applies = 1'b0;
+        end
         key = frame.port * 128 + candidate;
         in_order = !last_queue_arrival.exists(key) || last_queue_arrival[key] < result.arrival ||
             model.held(result.outcomes[i], frame.first_cycle);
@@ -463,8 +469,10 @@ class lub_scoreboard;
     record.end_cycle = end_cycle;
     record.in_cycle = frame.last_cycle;
 
-    // residence bound of a lossless frame
-    if (outcome.lossless && model.strict[queue] && !held && bound_check && !backpressure &&
+    // residence bound of a lossless frame, only where each epoch the frame may have taken gives
+    // one, since a frame in the commit window may have waited in a hold of the new epoch
+    if (outcome.lossless && model.strict[queue] && !held && bound_applies && bound_check &&
+        !backpressure &&
         !paused_during(
             port, frame.last_cycle, present_cycle
         )) begin

@@ -1,0 +1,4 @@
++incdir+../../../rtl
+../../../rtl/lub_pkg.sv
+../../../rtl/lub_recfg_holds.sv
+tb_recfg_holds.sv
