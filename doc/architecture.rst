@@ -80,6 +80,7 @@ Unit notes
 * Multicast copies carry the number of unicast frames enqueued to their queue before them, instead of a per-direction sequence number on every element, which gives the same arrival order without a sequence memory for unicast frames and cannot wrap while a paused queue holds its head.
 * The carve visits the queue minimums, reservations, headroom limits, pools and headroom region in turn, two cycles each, so a pass takes 362 cycles. A growth therefore waits up to a pass even when its pool has room, and up to two when its pool or the region must grow first, because those come last.
 * Remap holds park every frame of the held flow whose epoch is not older than the hold's, so a further commit cannot let the flow pass its parked frames.
+* A flow hold matches a frame by its port and flow identifier whether or not the lookup hit, because after the removal of an entry the frames of the flow miss the table. Such a frame is parked only when it goes to the hold's new queue, since a later PCP change can move the fallback while the hold stands and the side list is appended to one queue. A frame that matches a flow hold is not parked on a PCP hold.
 * Each hold keeps its own 16-bit fence for each of its old queues, loaded when the old epoch of its commit has left ingress and compared with the queue's dequeue count in serial order. A fence shared by the holds of several commits would move with the latest commit and keep earlier holds, and the lossless frames parked on them, long after their own old frames had left.
 
 Memories

@@ -151,6 +151,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - ingress_order
      - Eight RU ports into one queue, first into a paused lossless queue, then lossy at line rate.
      - Frames whose last beats are more than 40 cycles apart leave in arrival order.
+   * - remap_flow_removal
+     - A flow's entry removed while its frames wait in a paused queue, more frames of the flow sent among other frames of its port and PCP, then the flow given an entry again while its frames wait in the paused fallback queue.
+     - No newer frame of the flow leaves while the old queue is paused, and every frame arrives in order after the pause is released.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
@@ -305,8 +308,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
      - The flood is limited by the DU ingress rate.
    * - \-
-     - When a flow entry is removed, its hold is keyed on the flow, but frames of the new epoch miss the flow table and are not parked, so the flow's order across the removal is not kept.
-     - Open, found by reading the hold logic.
+     - When a flow entry has been removed and its hold still stands, a later commit that moves the port's PCP fallback for that flow sends the flow's newer frames to the new fallback, where the removal hold does not park them, so the flow's order across the two commits is not kept. No test covers it.
+     - A hold appends its side list to one queue. Refusing such a PCP change while the hold stands would need a specification decision.
+   * - \-
+     - The reference model keeps remap epochs under 20-bit keys, so a PCP key can share its value with the key of a flow whose identifier is 0 to 7, which can make the model accept a frame as possibly held when it was not.
+     - The model can only be too lenient here, never fail a correct design.
    * - \-
      - The reference model computes free shared space from the partition targets, not the carved amounts, so while a shrink below occupancy is pending it can overestimate free cells by the shrink and expect a lossy frame that the design rightly drops.
      - The model does not follow the carve.

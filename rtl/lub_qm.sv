@@ -377,36 +377,39 @@ module lub_qm
       .NQ        (NQ),
       .QUEUE_BASE(QUEUE_BASE)
   ) u_holds (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .hold_i          (hold_i),
-      .hold_release_i  (hold_release_i),
-      .hold_parked_o   (hold_parked_o),
-      .match_port_i    (ev_i.hdr.port),
-      .match_pcp_i     (ev_i.hdr.pcp),
-      .match_flow_id_i (ev_i.hdr.flow_id),
-      .match_flow_hit_i(ev_i.res.flow_hit),
-      .match_epoch_i   (ev_i.hdr.epoch),
-      .match_o         (hold_match),
-      .park_check_i    ((outcome_q == OUTCOME_ENQUEUE) || (outcome_q == OUTCOME_COPY)),
-      .park_copy_i     (outcome_q == OUTCOME_COPY),
-      .park_match_i    (out_match_q),
-      .park_ptr_i      (out_frame_q.first),
-      .park_o          (park),
-      .park_idx_o      (park_idx),
-      .link_wr_valid_o (park_link_wr),
-      .link_wr_ptr_o   (park_link_ptr),
-      .link_wr_next_o  (park_link_next),
-      .link_free_i     (link_free),
-      .append_valid_o  (append),
-      .append_queue_o  (append_queue),
-      .append_head_o   (append_head),
-      .append_tail_o   (append_tail),
-      .append_frames_o (append_frames),
-      .release_o       (release_hold),
-      .release_idx_o   (release_idx),
-      .copy_parked_i   (copy_parked),
-      .busy_o          (holds_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .hold_i            (hold_i),
+      .hold_release_i    (hold_release_i),
+      .hold_parked_o     (hold_parked_o),
+      .match_port_i      (ev_i.hdr.port),
+      .match_pcp_i       (ev_i.hdr.pcp),
+      .match_flow_id_i   (ev_i.hdr.flow_id),
+      .match_flow_valid_i(ev_i.hdr.flow_valid),
+      .match_flow_hit_i  (ev_i.res.flow_hit),
+      .match_unicast_i   (ev_i.res.dest.kind == DEST_UNICAST),
+      .match_queue_i     (ev_i.res.dest.dest),
+      .match_epoch_i     (ev_i.hdr.epoch),
+      .match_o           (hold_match),
+      .park_check_i      ((outcome_q == OUTCOME_ENQUEUE) || (outcome_q == OUTCOME_COPY)),
+      .park_copy_i       (outcome_q == OUTCOME_COPY),
+      .park_match_i      (out_match_q),
+      .park_ptr_i        (out_frame_q.first),
+      .park_o            (park),
+      .park_idx_o        (park_idx),
+      .link_wr_valid_o   (park_link_wr),
+      .link_wr_ptr_o     (park_link_ptr),
+      .link_wr_next_o    (park_link_next),
+      .link_free_i       (link_free),
+      .append_valid_o    (append),
+      .append_queue_o    (append_queue),
+      .append_head_o     (append_head),
+      .append_tail_o     (append_tail),
+      .append_frames_o   (append_frames),
+      .release_o         (release_hold),
+      .release_idx_o     (release_idx),
+      .copy_parked_i     (copy_parked),
+      .busy_o            (holds_busy)
   );
 
   // enqueue of the outcome, or of a released side list
@@ -748,6 +751,8 @@ module lub_qm
   `LUB_ASSERT(OneFrameRead, !(queue_rd && walk_rd))
   `LUB_ASSERT(OneLinkWrite, $onehot0({queue_link_wr, walk_link_wr, park_link_wr}))
   `LUB_ASSERT(OneEnqueue, !(append && (outcome_q == OUTCOME_ENQUEUE)))
+  `LUB_ASSERT(ParkForNewQueue,
+              park && (outcome_q == OUTCOME_ENQUEUE) |-> out_dest_q == hold_i[park_idx].new_queue)
   `LUB_ASSERT(ReleaseApart,
               release_hold |-> (outcome_q == OUTCOME_NONE) || (outcome_q == OUTCOME_DROP))
   `LUB_ASSERT(FreedApart, !(free_valid_o[0] && free_valid_o[1] && (free_ptr_o[0] == free_ptr_o[1])))

@@ -16,7 +16,10 @@ module lub_qm_holds
     input  lub_port_t                  match_port_i,
     input  logic       [   PRIO_W-1:0] match_pcp_i,
     input  logic       [FLOW_ID_W-1:0] match_flow_id_i,
+    input  logic                       match_flow_valid_i,
     input  logic                       match_flow_hit_i,
+    input  logic                       match_unicast_i,
+    input  lub_queue_t                 match_queue_i,
     input  lub_epoch_t                 match_epoch_i,
     output logic       [NUM_HOLDS-1:0] match_o,
     // parking in the enqueue cycle
@@ -62,18 +65,31 @@ module lub_qm_holds
     end
   end
 
+  logic [NUM_HOLDS-1:0] flow_match;
+  logic [NUM_HOLDS-1:0] pcp_match;
+
+  // a flow hold also takes the frames of its flow that miss the table, as after the removal of
+  // its entry, but only those bound for its new queue, since a later commit may move the PCP
+  // fallback while the hold stands
   always_comb begin
     for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+      logic current;
       logic key_hit;
+      logic dest_hit;
       logic pcp_hit;
-      key_hit = match_flow_hit_i && (flow_key(match_port_i, match_flow_id_i) == hold_i[h].key);
+      current = hold_i[h].valid && !epoch_before(match_epoch_i, hold_i[h].epoch);
+      key_hit = match_flow_valid_i && (flow_key(match_port_i, match_flow_id_i) == hold_i[h].key);
+      dest_hit = match_flow_hit_i || (match_unicast_i && (match_queue_i == hold_i[h].new_queue));
       pcp_hit = !match_flow_hit_i
           && (match_port_i == hold_i[h].key[FLOW_KEY_W-1-:PORT_W])
           && (match_pcp_i == hold_i[h].key[PRIO_W-1:0]);
-      match_o[h] = hold_i[h].valid && !epoch_before(match_epoch_i, hold_i[h].epoch) &&
-          (hold_i[h].pcp_hold ? pcp_hit : key_hit);
+      flow_match[h] = current && !hold_i[h].pcp_hold && key_hit && dest_hit;
+      pcp_match[h] = current && hold_i[h].pcp_hold && pcp_hit;
     end
   end
+
+  // the order of a flow that misses the table follows its flow hold, not that of its PCP
+  assign match_o = (flow_match != '0) ? flow_match : pcp_match;
 
   // park on the lowest matching hold not yet released
   logic [NUM_HOLDS-1:0] park_hit;

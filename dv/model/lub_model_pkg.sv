@@ -284,6 +284,8 @@ package lub_model_pkg;
     drop_e drop;
     bit flow_hit;
     bit [19:0] key;
+    bit flow_valid;
+    bit [19:0] flow_key;
     entry_t entry;
     int queues[$];
     int charge_queue;
@@ -831,6 +833,8 @@ package lub_model_pkg;
       source = bank[frame_epoch&1];
       staged = regs[frame_epoch&1];
       result.key = {4'(frame.port), 16'(frame.flow_id)};
+      result.flow_valid = frame.flow_valid;
+      result.flow_key = result.key;
       if (frame.flow_valid && source.flows.exists(result.key)) begin
         result.flow_hit = 1'b1;
         result.entry = source.flows[result.key];
@@ -1117,19 +1121,27 @@ package lub_model_pkg;
 
     // a frame that may have waited in a remap hold: each hold parks the frames of its key from
     // its epoch on, until it is known to have ended
-    function bit held(lub_outcome result, longint first_cycle);
+    function bit held_on(int key, int frame_epoch, longint first_cycle);
       int hold_epoch;
-      if (!remap_epochs.exists(result.key)) return 1'b0;
-      foreach (remap_epochs[result.key][i]) begin
-        hold_epoch = remap_epochs[result.key][i];
-        if (!epoch_at_or_past(16'(result.epoch), 16'(hold_epoch))) continue;
-        if (hold_end.exists(result.key) && hold_end[result.key].exists(hold_epoch) &&
-            first_cycle > hold_end[result.key][hold_epoch]) begin
+      if (!remap_epochs.exists(key)) return 1'b0;
+      foreach (remap_epochs[key][i]) begin
+        hold_epoch = remap_epochs[key][i];
+        if (!epoch_at_or_past(16'(frame_epoch), 16'(hold_epoch))) continue;
+        if (hold_end.exists(key) && hold_end[key].exists(hold_epoch) &&
+            first_cycle > hold_end[key][hold_epoch]) begin
           continue;
         end
         return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    // a hold of a flow also parks the frames of the flow that miss the table, as after the
+    // removal of its entry
+    function bit held(lub_outcome result, longint first_cycle);
+      if (held_on(result.key, result.epoch, first_cycle)) return 1'b1;
+      return !result.flow_hit && result.flow_valid &&
+          held_on(result.flow_key, result.epoch, first_cycle);
     endfunction
 
 

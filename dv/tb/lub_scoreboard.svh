@@ -422,8 +422,12 @@ class lub_scoreboard;
       if (expected[key].size() > 0 && expected[key][0] == id) void'(expected[key].pop_front());
     end
 
-    // order per flow
+    // order per flow; a frame with a flow identifier keeps its flow and PCP whether or not it hit
+    // the flow table
     flow_key = (longint'(port) << 40) | (longint'(frame.port) << 24) | longint'(outcome.key);
+    if (outcome.flow_valid)
+      flow_key = (longint'(port) << 40) | (longint'(frame.port) << 24) | (longint'(1) << 23) |
+          (longint'(result.pcp) << 20) | longint'(outcome.flow_key);
     if (last_flow_arrival.exists(flow_key) && result.arrival <= last_flow_arrival[flow_key]) begin
       fail($sformatf("port %0d sent %s out of flow order", port, frame.describe()));
     end

@@ -1124,6 +1124,7 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_remap_port_move remap_port_move;
   lub_test_recfg_random recfg_random;
   lub_test_remap_idle_old_queue remap_idle_old_queue;
+  lub_test_remap_flow_removal remap_flow_removal;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1265,6 +1266,10 @@ function automatic lub_test make_test(string name, lub_env env);
     "remap_idle_old_queue": begin
       remap_idle_old_queue = new(env);
       return remap_idle_old_queue;
+    end
+    "remap_flow_removal": begin
+      remap_flow_removal = new(env);
+      return remap_flow_removal;
     end
     default: return null;
   endcase

@@ -935,3 +935,87 @@ class lub_test_remap_idle_old_queue extends lub_test_more;
     env.check_empty();
   endtask
 endclass
+
+// a flow keeps its order when its entry is removed and when it gets an entry again
+class lub_test_remap_flow_removal extends lub_test_more;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  lub_flow flow;
+  lub_flow fallback;
+  int ids[int];
+  int moved[int];
+
+  // a backlog of the flow behind a paused priority of port 8
+  task send_backlog(int paused_prio);
+    lub_frame frame;
+    ids.delete();
+    moved.delete();
+    env.stall_ok = 1'b1;
+    env.pause.set(8, 8'(1 << paused_prio));
+    for (int i = 0; i < 8; i++) begin
+      frame = flow_frame(flow, 200 + 40 * i);
+      ids[frame.id] = 1;
+      env.driver[0].put(frame);
+    end
+    env.wait_drivers_idle();
+    env.cycles(200);
+  endtask
+
+  // frames of the new epoch, with frames of the fallback key between them
+  task send_moved(string change);
+    lub_frame frame;
+    for (int i = 0; i < 6; i++) begin
+      frame = flow_frame(flow, 300 + 40 * i);
+      ids[frame.id] = 1;
+      moved[frame.id] = 1;
+      env.driver[0].put(frame);
+      env.driver[0].put(flow_frame(fallback, 250 + 20 * i));
+    end
+    env.wait_drivers_idle();
+    env.cycles(3000);
+    if (count_seen(8, moved) != 0) begin
+      fail($sformatf(
+           "port 8 sent %0d frames of the flow after %s while older ones waited in a paused queue",
+           count_seen(8, moved),
+           change
+           ));
+    end
+    env.pause.set(8, 8'h00);
+    env.stall_ok = 1'b0;
+    env.drain();
+    if (count_seen(8, ids) != ids.num()) begin
+      fail($sformatf("port 8 sent %0d of the %0d frames of the flow after %s", count_seen(8, ids),
+                     ids.num(), change));
+    end
+    void'(order_errors(8, ids));
+  endtask
+
+  task body();
+    int error;
+    flow     = make_flow(0, 1'b1, 'h0301, 1'b1, 0, KIND_UNICAST, 66, 2);
+    fallback = make_flow(0, 1'b0, 0, 1'b1, 0, KIND_UNICAST, 64, 0);
+    env.add_flow(flow);
+    env.add_flow(fallback);
+    env.apply_plan(env.plan);
+    start_watch(10'h100);
+
+    // the entry is removed, so frames of the new epoch miss and go to the fallback queue 64
+    send_backlog(2);
+    env.stage_flow(0, 'h0301, KIND_UNICAST, 66, 2, 0, error, 1'b1);
+    env.commit(10'h001, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    send_moved("the removal of its entry");
+
+    // the flow gets its entry again while its frames wait in the fallback queue
+    while (!env.hold_released({4'd0, 16'h0301})) env.cycles(64);
+    send_backlog(0);
+    env.stage_flow(0, 'h0301, KIND_UNICAST, 66, 2, 0, error);
+    env.commit(10'h001, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    send_moved("its first entry");
+    env.check_counters(10'h3FF, '1);
+    env.check_empty();
+  endtask
+endclass

@@ -42,6 +42,7 @@ package tb_qm_pkg;
     logic        [       TS_W-1:0] ts;
     logic        [     PRIO_W-1:0] pcp;
     logic        [  FLOW_ID_W-1:0] flow_id;
+    logic                          flow_valid;
     logic                          flow_hit;
     logic        [FRAME_LEN_W-1:0] len;
     logic        [  NUM_HOLDS-1:0] matched;
@@ -516,20 +517,42 @@ package tb_qm_pkg;
       for (int i = 0; i < int'(NUM_HOLDS); i++) bus.hold[i] = holds[i];
     endfunction
 
+    // a flow hold takes its flow's frames, and those that miss the table only when bound for its
+    // new queue; a PCP hold takes frames that miss the table and match no flow hold
     function logic [NUM_HOLDS-1:0] hold_match(qm_frame f);
-      logic [NUM_HOLDS-1:0] hit;
+      logic [NUM_HOLDS-1:0] flow_hit;
+      logic [NUM_HOLDS-1:0] pcp_hit;
       for (int h = 0; h < int'(NUM_HOLDS); h++) begin
         lub_hold_t hold;
-        bit same;
+        bit current;
+        bit to_new_queue;
         hold = holds[h];
-        if (hold.pcp_hold) begin
-          same = !f.flow_hit && hold.key[19:16] == lub_port_t'(f.port) && hold.key[2:0] == f.pcp;
-        end else begin
-          same = f.flow_hit && hold.key == {lub_port_t'(f.port), f.flow_id};
-        end
-        hit[h] = hold.valid && !epoch_before(f.epoch, hold.epoch) && same;
+        current = hold.valid && !epoch_before(f.epoch, hold.epoch);
+        to_new_queue = !f.mcast && (int'(hold.new_queue) == int'(cfg.queue_base) + f.queue);
+        flow_hit[h] = current && !hold.pcp_hold && f.flow_valid &&
+            hold.key == {lub_port_t'(f.port), f.flow_id} && (f.flow_hit || to_new_queue);
+        pcp_hit[h] = current && hold.pcp_hold && !f.flow_hit &&
+            hold.key[19:16] == lub_port_t'(f.port) && hold.key[2:0] == f.pcp;
       end
-      return hit;
+      return (flow_hit != '0) ? flow_hit : pcp_hit;
+    endfunction
+
+    function void follow_hold(qm_frame f);
+      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+        lub_hold_t hold;
+        bit taken;
+        hold = holds[h];
+        if (!hold.valid || released[h] || epoch_before(f.epoch, hold.epoch)) continue;
+        if (hold.pcp_hold) begin
+          taken = !f.flow_hit && hold.key[19:16] == lub_port_t'(f.port) && hold.key[2:0] == f.pcp;
+        end else begin
+          taken = f.flow_hit && f.flow_valid && hold.key == {lub_port_t'(f.port), f.flow_id};
+        end
+        if (taken) begin
+          f.queue = int'(hold.new_queue) - int'(cfg.queue_base);
+          return;
+        end
+      end
     endfunction
 
     function void expect_free(lub_ptr_t ptr);
@@ -783,6 +806,7 @@ package tb_qm_pkg;
       f.pcp = PRIO_W'($urandom);
       f.flow_id = FLOW_ID_W'($urandom_range(3));
       f.flow_hit = 1'($urandom);
+      f.flow_valid = f.flow_hit || 1'($urandom);
       f.len = FRAME_LEN_W'(f.planned * CELL_BYTES - $urandom_range(CELL_BYTES - 1));
       f.mcast = 1'b0;
       f.admitted = '0;
@@ -889,11 +913,14 @@ package tb_qm_pkg;
       ev.hdr.epoch = f.epoch;
       ev.hdr.pcp = f.pcp;
       ev.hdr.flow_id = f.flow_id;
+      ev.hdr.flow_valid = f.flow_valid;
       ev.hdr.status = RX_OK;
       if (last) begin
         ev.hdr.frame_len = f.len;
         ev.hdr.ts = f.ts;
       end
+      // the committed tables send a frame that a hold takes to the hold's new queue
+      if (last && !f.mcast) follow_hold(f);
       ev.res.dest.kind = f.mcast ? DEST_MCAST : DEST_UNICAST;
       if (f.mcast) begin
         ev.res.dest.dest = lub_queue_t'($urandom_range(NUM_MC_GROUPS - 1));
