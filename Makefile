@@ -40,15 +40,19 @@ mutants:
 	dv/mutants/run.sh
 
 # protocol models, outside CI
+MODEL_THREADS ?= 2
 model:
 	@mkdir -p $(BUILD)/model
 	@models="$(wildcard dv/protocol/*.m)"; test -n "$$models" || { echo "model: no model in dv/protocol"; exit 1; }; \
+	status=0; \
 	for model in $$models; do \
 	  name=$$(basename $$model .m); \
-	  rumur --output $(BUILD)/model/$$name.c $$model \
+	  rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c $$model \
 	    && cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread \
-	    && $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log || exit 1; \
-	done
+	    && $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log \
+	    && echo "model $$name: passed" || { status=1; echo "model $$name: failed"; }; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
