@@ -168,11 +168,11 @@ The bound for a lossless frame is 40 cycles from its last beat in to its first b
      - 2
    * - start
      - 1
-   * - read issue, possible retry, bank read
-     - 4
+   * - read issue, possible retry, bank port register, bank read
+     - 5
    * - tx FIFO and first beat
      - 2
    * - total
-     - 35
+     - 36
 
-The remaining 5 cycles are margin.
+The remaining 4 cycles are margin.

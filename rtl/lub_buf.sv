@@ -37,7 +37,19 @@ module lub_buf
   logic [NUM_BANKS-1:0][CELL_W-1:0] bank_wdata;
   logic [NUM_BANKS-1:0][CELL_W-1:0] bank_rdata;
   logic [ NUM_DIRS-1:0][CELL_W-1:0] held_data_q;
+  logic [ NUM_DIRS-1:0]             ret_valid;
   logic [ NUM_DIRS-1:0][BANK_W-1:0] ret_bank;
+  logic [ NUM_DIRS-1:0][ TAG_W-1:0] ret_tag;
+  logic [NUM_BANKS-1:0]             bank_en_q;
+  logic [NUM_BANKS-1:0]             bank_we_q;
+  logic [NUM_BANKS-1:0][ ROW_W-1:0] bank_row_q;
+  logic [NUM_BANKS-1:0]             bank_from_hold_q;
+  logic [NUM_BANKS-1:0]             bank_dir_q;
+  logic [ NUM_DIRS-1:0][CELL_W-1:0] wr_data_q;
+  logic [ NUM_DIRS-1:0]             wr_hold_q;
+  logic [ NUM_DIRS-1:0]             ret_valid_q;
+  logic [ NUM_DIRS-1:0][BANK_W-1:0] ret_bank_q;
+  logic [ NUM_DIRS-1:0][ TAG_W-1:0] ret_tag_q;
 
   lub_buf_sched #(
       .TAG_W(TAG_W)
@@ -61,22 +73,50 @@ module lub_buf
       .bank_row_o      (bank_row),
       .bank_from_hold_o(bank_from_hold),
       .bank_dir_o      (bank_dir),
-      .ret_valid_o     (rdata_valid_o),
+      .ret_valid_o     (ret_valid),
       .ret_bank_o      (ret_bank),
-      .ret_tag_o       (rdata_tag_o)
+      .ret_tag_o       (ret_tag)
   );
 
-  // holding registers
+  // bank ports are registered beside the macros, so every access and return is one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_en_q        <= '0;
+      bank_we_q        <= '0;
+      bank_row_q       <= '0;
+      bank_from_hold_q <= '0;
+      bank_dir_q       <= '0;
+      wr_hold_q        <= '0;
+      ret_valid_q      <= '0;
+      ret_bank_q       <= '0;
+      ret_tag_q        <= '0;
+    end else begin
+      bank_en_q        <= bank_en;
+      bank_we_q        <= bank_we;
+      bank_row_q       <= bank_row;
+      bank_from_hold_q <= bank_from_hold;
+      bank_dir_q       <= bank_dir;
+      wr_hold_q        <= wr_hold;
+      ret_valid_q      <= ret_valid;
+      ret_bank_q       <= ret_bank;
+      ret_tag_q        <= ret_tag;
+    end
+  end
+
+  // write data and holding registers
   always_ff @(posedge clk_i) begin
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
-      if (wr_hold[d]) begin
-        held_data_q[d] <= wr_data_i[d];
+      if (wr_valid_i[d]) begin
+        wr_data_q[d] <= wr_data_i[d];
+      end
+      if (wr_hold_q[d]) begin
+        held_data_q[d] <= wr_data_q[d];
       end
     end
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    assign bank_wdata[b] = bank_from_hold[b] ? held_data_q[bank_dir[b]] : wr_data_i[bank_dir[b]];
+    assign bank_wdata[b] = bank_from_hold_q[b] ? held_data_q[bank_dir_q[b]] : wr_data_q[bank_dir_q[b]];
 
     lub_ram_sp #(
         .DEPTH(BANK_ROWS),
@@ -84,20 +124,24 @@ module lub_buf
     ) u_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .en_i     (bank_en[b]),
-        .wr_i     (bank_we[b]),
-        .addr_i   (bank_row[b]),
+        .en_i     (bank_en_q[b]),
+        .wr_i     (bank_we_q[b]),
+        .addr_i   (bank_row_q[b]),
         .wr_data_i(bank_wdata[b]),
         .rd_data_o(bank_rdata[b])
     );
   end
 
   for (genvar d = 0; d < NUM_DIRS; d++) begin : g_return
-    assign rdata_o[d] = bank_rdata[ret_bank[d]];
+    assign rdata_o[d] = bank_rdata[ret_bank_q[d]];
   end
+
+  assign rdata_valid_o = ret_valid_q;
+  assign rdata_tag_o   = ret_tag_q;
 
   `LUB_ASSERT_KNOWN(WriteReadyKnown, wr_ready_o)
   `LUB_ASSERT_KNOWN(ReadReadyKnown, rd_ready_o)
   `LUB_ASSERT_KNOWN(ReturnValidKnown, rdata_valid_o)
+  `LUB_ASSERT(HeldWriteFollowsHold, (bank_from_hold_q != '0) |-> $past(wr_hold_q != '0))
 
 endmodule

@@ -116,11 +116,10 @@ module lub_qm_queues
   logic       [    NQ-1:0][ SLOT_W-1:0] look_slot_q;
   logic       [    NQ-1:0][ SLOT_W-1:0] look_slot_d;
 
-  // refill in flight, one per cycle for all queues
-  logic                                 refill_valid_q;
-  logic       [  LQ_W-1:0]              refill_queue_q;
+  // refill in flight, one per cycle for all queues, with its queue kept one-hot
+  logic       [    NQ-1:0]              inflight_q;
+  logic       [    NQ-1:0]              pending_q;
   lub_ptr_t                             refill_ptr_q;
-  logic                                 refill_last_q;
   logic                                 refill_copy_q;
   logic       [SLOT_W-1:0]              refill_slot_q;
 
@@ -136,11 +135,9 @@ module lub_qm_queues
   logic                                 urgent_any;
   logic       [  LQ_W-1:0]              normal_idx;
   logic                                 normal_any;
-  // the grant index selects the queue, so the one-hot grants are left unread
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       [    NQ-1:0]              urgent_gnt;
   logic       [    NQ-1:0]              normal_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [    NQ-1:0]              issue_gnt;
   logic                                 issue;
   logic       [  LQ_W-1:0]              issue_queue;
   logic                                 issue_copy;
@@ -153,8 +150,8 @@ module lub_qm_queues
   always_comb begin
     for (int q = 0; q < int'(NQ); q++) begin
       logic room;
-      inflight[q] = refill_valid_q && (refill_queue_q == LQ_W'(q));
-      pending[q] = inflight[q] && !refill_copy_q && !refill_last_q;
+      inflight[q] = inflight_q[q];
+      pending[q] = pending_q[q];
       listed[q] = known_q[q] || pending[q];
       room = !look_valid_q[q] && !(head_valid_q[q] && inflight[q]);
       request[q] = room && (known_q[q] || copy_known[q]);
@@ -210,21 +207,26 @@ module lub_qm_queues
   assign copy_take_o = issue && issue_copy;
   assign copy_take_queue_o = issue_queue;
 
+  assign issue_gnt = urgent_any ? urgent_gnt : normal_gnt;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refill_valid_q <= 1'b0;
+      inflight_q <= '0;
+      pending_q  <= '0;
     end else begin
-      refill_valid_q <= issue && !(flush_i && (flush_queue_i == issue_queue));
+      for (int q = 0; q < int'(NQ); q++) begin
+        inflight_q[q] <= issue && issue_gnt[q] && !(flush_i && (flush_queue_i == LQ_W'(q)));
+        pending_q[q]  <= issue && issue_gnt[q] && !(flush_i && (flush_queue_i == LQ_W'(q)))
+            && !issue_copy && !issue_last;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      refill_queue_q <= issue_queue;
-      refill_ptr_q   <= issue_ptr;
-      refill_last_q  <= issue_last;
-      refill_copy_q  <= issue_copy;
-      refill_slot_q  <= copy_slot_i[issue_queue];
+      refill_ptr_q  <= issue_ptr;
+      refill_copy_q <= issue_copy;
+      refill_slot_q <= copy_slot_i[issue_queue];
     end
   end
 
@@ -476,9 +478,11 @@ module lub_qm_queues
   `LUB_ASSERT(PopHasHead, pop_valid_i |-> head_valid_q[pop_queue_i])
   `LUB_ASSERT(FlushNotWithEnqueue, !(flush_i && (enq_valid_i || (copy_enq != '0))))
   `LUB_ASSERT(LookBehindHead, (look_valid_q & ~head_valid_q) == '0)
-  `LUB_ASSERT(
-      RefillIntoRoom,
-      refill_valid_q |-> !look_valid_q[refill_queue_q] || (pop_valid_i && (pop_queue_i == refill_queue_q)))
+  `LUB_ASSERT(IssueGrantMatchesQueue, issue |-> issue_gnt == (NQ'(1) << issue_queue))
+  `LUB_ASSERT(OneRefillInFlight, $onehot0(inflight_q))
+  `LUB_ASSERT(PendingIsInFlight, (pending_q & ~inflight_q) == '0)
+  `LUB_ASSERT(RefillIntoRoom,
+              (inflight_q & look_valid_q & ~(NQ'(pop_valid_i) << pop_queue_i)) == '0)
   `LUB_ASSERT(
       SpliceMatchesCount,
       flush_i |-> splice_valid_o == (unicast_q[flush_queue_i] != lub_cnt_t'(flush_popped && !flush_head.desc.mcast)))

@@ -278,11 +278,11 @@ module lub_rx
   end
 
   // datapath registers need no reset
+  // a beat is taken only while the output is free, so the output loads on every beat and only
+  // its valid flag waits for the close, which keeps the byte count off the load enable
   always_ff @(posedge clk_i) begin
     if (beat) begin
-      data_q <= cell_data;
-    end
-    if (load_out) begin
+      data_q     <= cell_data;
       out_cell_q <= out_cell_d;
     end
   end

@@ -219,7 +219,7 @@ module lub_top
   logic            [  NUM_PORTS-1:0]                  lookahead_ok;
   logic            [ NUM_QUEUES-1:0]                  head_valid;
   logic            [ NUM_QUEUES-1:0][FRAME_LEN_W-1:0] head_len;
-  logic            [  NUM_PORTS-1:0][  NUM_PRIOS-1:0] pause;
+  logic            [  NUM_PORTS-1:0][  NUM_PRIOS-1:0] pause_q;
   logic            [  NUM_PORTS-1:0]                  port_enable_now;
   logic            [  NUM_PORTS-1:0]                  boundary;
   logic            [  NUM_PORTS-1:0]                  txf_valid;
@@ -228,9 +228,17 @@ module lub_top
   logic            [  NUM_PORTS-1:0][     PRIO_W-1:0] txf_cls;
   logic            [  NUM_PORTS-1:0][ RES_TIME_W-1:0] txf_res_time;
 
+  // pause states are registered on entry, so a change takes effect one cycle later
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pause_q <= '0;
+    end else begin
+      pause_q <= {du_pause_i, ru_pause_i};
+    end
+  end
+
   // port enables in force for egress follow the current epoch
   assign port_enable_now = port_enable[epoch[0]];
-  assign pause = {du_pause_i, ru_pause_i};
   assign ru_xoff_o = xoff[NUM_RU-1:0];
   assign du_xoff_o = xoff[NUM_PORTS-1:NUM_RU];
 
@@ -546,7 +554,7 @@ module lub_top
         .head_valid_i  (head_valid[p*NUM_PRIOS+:NUM_PRIOS]),
         .head_len_i    (head_len[p*NUM_PRIOS+:NUM_PRIOS]),
         .queue_frames_i(queue_frames[p*NUM_PRIOS+:NUM_PRIOS]),
-        .pause_i       (pause[p]),
+        .pause_i       (pause_q[p]),
         .queue_enable_i(queue_enable[p*NUM_PRIOS+:NUM_PRIOS]),
         .port_enable_i (port_enable_now[p]),
         .queue_cfg_i   (queue_cfg[p*NUM_PRIOS+:NUM_PRIOS]),
@@ -594,7 +602,7 @@ module lub_top
       .rdata_valid_i   (rdata_valid[DIR_UL]),
       .rdata_tag_i     (rdata_tag[DIR_UL]),
       .rdata_i         (rdata[DIR_UL]),
-      .pause_i         (pause[NUM_PORTS-1:NUM_RU]),
+      .pause_i         (pause_q[NUM_PORTS-1:NUM_RU]),
       .port_enable_i   (port_enable_now[NUM_PORTS-1:NUM_RU]),
       .flush_valid_i   (flush_valid[DIR_UL]),
       .flush_queue_i   (UL_LQ_W'(flush_queue[DIR_UL] - lub_queue_t'(NUM_DL_QUEUES))),
@@ -647,7 +655,7 @@ module lub_top
       .rdata_valid_i   (rdata_valid[DIR_DL]),
       .rdata_tag_i     (rdata_tag[DIR_DL]),
       .rdata_i         (rdata[DIR_DL]),
-      .pause_i         (pause[NUM_RU-1:0]),
+      .pause_i         (pause_q[NUM_RU-1:0]),
       .port_enable_i   (port_enable_now[NUM_RU-1:0]),
       .flush_valid_i   (flush_valid[DIR_DL]),
       .flush_queue_i   (DL_LQ_W'(flush_queue[DIR_DL])),

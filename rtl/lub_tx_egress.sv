@@ -48,13 +48,13 @@ module lub_tx_egress
   localparam int unsigned COUNT_W = $clog2(FIFO_CELLS + 1);
   // a cell lasts two beats on a wide port, less than the gap to the next cell of a new frame
   localparam bit LEAD_CELL = (BEATS <= 2);
+  localparam int unsigned HIGH_W = TS_W - RES_TIME_W;
 
   typedef struct packed {
     logic first;
     logic last;
     logic [CELL_BYTE_W-1:0] bytes;
     logic [FRAME_LEN_W-1:0] len;
-    logic [TS_W-1:0] ts;
     logic [PRIO_W-1:0] prio;
     logic [PRIO_W-1:0] cls;
   } cell_info_t;
@@ -82,7 +82,15 @@ module lub_tx_egress
   logic       [     KEEP_W-1:0] head_last_keep;
   logic       [ KEEP_IDX_W-1:0] head_last_fill;
   logic       [ RES_TIME_W-1:0] head_res_time;
-  logic       [       TS_W-1:0] elapsed;
+  logic       [       TS_W-1:0] stamp_q        [FIFO_CELLS];
+  logic       [     SLOT_W-1:0] stamp_wr_q;
+  logic       [ FIFO_CELLS-1:0] head_pick_q;
+  logic       [ FIFO_CELLS-1:0] next_pick_q;
+  logic       [       TS_W-1:0] head_stamp;
+  logic       [       TS_W-1:0] next_stamp;
+  logic       [ RES_TIME_W-1:0] head_ahead_q;
+  logic       [ RES_TIME_W-1:0] next_ahead_q;
+  logic                         loaded_q;
   logic                         held;
   logic                         waiting;
   logic                         on_last_beat;
@@ -95,13 +103,32 @@ module lub_tx_egress
     return (32'(slot) == FIFO_CELLS - 1) ? '0 : slot + 1'b1;
   endfunction
 
+  function automatic logic [FIFO_CELLS-1:0] rotate(logic [FIFO_CELLS-1:0] pick);
+    return (pick << 1) | (pick >> (FIFO_CELLS - 1));
+  endfunction
+
+  // residence in the next cycle, saturated, with the low and high halves subtracted apart
+  function automatic logic [RES_TIME_W-1:0] residence_ahead(logic [TS_W-1:0] now,
+                                                            logic [TS_W-1:0] ts);
+    logic [RES_TIME_W+1:0] low;
+    logic [    HIGH_W-1:0] high;
+    logic                  in_range;
+    low  = {2'b00, now[RES_TIME_W-1:0]} - {2'b00, ts[RES_TIME_W-1:0]} + (RES_TIME_W + 2)'(2);
+    high = now[TS_W-1:RES_TIME_W] - ts[TS_W-1:RES_TIME_W];
+    case (low[RES_TIME_W+1:RES_TIME_W])
+      2'b00:   in_range = (high == '0);
+      2'b01:   in_range = (high == '1);
+      default: in_range = (high == HIGH_W'(1));
+    endcase
+    return in_range ? low[RES_TIME_W-1:0] : '1;
+  endfunction
+
   // one entry per cell read issued and not yet unpacked, so a full list stops the reads
   assign issue_info = '{
           first: issue_first_i,
           last: issue_last_i,
           bytes: issue_bytes_i,
           len: issue_len_i,
-          ts: issue_ts_i,
           prio: issue_prio_i,
           cls: issue_cls_i
       };
@@ -164,9 +191,50 @@ module lub_tx_egress
     end
   end
 
+  // timestamps of the issued cells
+  always_ff @(posedge clk_i) begin
+    if (issue_i) begin
+      stamp_q[stamp_wr_q] <= issue_ts_i;
+    end
+  end
+
+  // The stamps are picked by one-hot registers of their own, because the cell slot already
+  // fans out over the whole cell width.
+  always_comb begin
+    head_stamp = '0;
+    next_stamp = '0;
+    for (int i = 0; i < int'(FIFO_CELLS); i++) begin
+      head_stamp |= stamp_q[i] & {TS_W{head_pick_q[i]}};
+      next_stamp |= stamp_q[i] & {TS_W{next_pick_q[i]}};
+    end
+  end
+
+  // The residence of the head and of the entry behind it is taken a cycle before their load.
+  // A cell arrives at least a cycle after its issue, so both stamps are written by then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_wr_q   <= '0;
+      head_pick_q  <= FIFO_CELLS'(1);
+      next_pick_q  <= rotate(FIFO_CELLS'(1));
+      head_ahead_q <= '0;
+      next_ahead_q <= '0;
+      loaded_q     <= 1'b0;
+    end else begin
+      if (issue_i) begin
+        stamp_wr_q <= next_slot(stamp_wr_q);
+      end
+      if (load) begin
+        head_pick_q <= next_pick_q;
+        next_pick_q <= rotate(next_pick_q);
+      end
+      head_ahead_q <= residence_ahead(now_i, head_stamp);
+      next_ahead_q <= residence_ahead(now_i, next_stamp);
+      loaded_q     <= load;
+    end
+  end
+
   // counted from the cycle after the load, and on while the first beat waits
-  assign elapsed = now_i - head_info.ts + 1'b1;
-  assign head_res_time = (elapsed[TS_W-1:RES_TIME_W] != '0) ? '1 : elapsed[RES_TIME_W-1:0];
+  assign head_res_time = loaded_q ? next_ahead_q : head_ahead_q;
 
   // unpacking
   assign on_last_beat = (beat_q == last_beat_q);
@@ -245,6 +313,9 @@ module lub_tx_egress
 
   `LUB_ASSERT(CellHasSlot, cell_valid_i |-> (32'(stored_q) < FIFO_CELLS))
   `LUB_ASSERT(StoredWithinIssued, stored_q <= info_count)
+  `LUB_ASSERT(CellAfterIssue, cell_valid_i |-> stored_q < info_count)
+  `LUB_ASSERT(HeadPickFollowsSlot, head_pick_q == (FIFO_CELLS'(1) << rd_slot_q))
+  `LUB_ASSERT(NextPickBehindHead, next_pick_q == rotate(head_pick_q))
   `LUB_ASSERT(LoadHasInfo, load |-> !info_empty)
   `LUB_ASSERT(CellBytesInRange,
               issue_i |-> (issue_bytes_i != '0) && (32'(issue_bytes_i) <= CELL_BYTES))

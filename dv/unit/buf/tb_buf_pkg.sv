@@ -3,6 +3,10 @@ package tb_buf_pkg;
 
   typedef bit [CELL_W-1:0] cell_t;
 
+  // cycles from an accepted read to its data, with and without a wait for the bank
+  localparam int FastRead = 3;
+  localparam int SlowRead = FastRead + 1;
+
   typedef struct {
     int unsigned ptr;
     int unsigned tag;
@@ -82,7 +86,7 @@ package tb_buf_pkg;
           end
           rec = expected[d].pop_front();
           last_latency[d] = int'(cycles - rec.accepted);
-          if (last_latency[d] < 2 || last_latency[d] > 3) begin
+          if (last_latency[d] < FastRead || last_latency[d] > SlowRead) begin
             fail($sformatf(
                  "direction %0d read of %0d returns after %0d cycles", d, rec.ptr, last_latency[d]
                  ));
@@ -96,7 +100,7 @@ package tb_buf_pkg;
                  rec.latency
                  ));
           end
-          if (last_latency[d] == 3) slow_reads++;
+          if (last_latency[d] == SlowRead) slow_reads++;
           if (int'(vif.rdata_tag[d]) != rec.tag) begin
             fail($sformatf("direction %0d tag %0d, expected %0d", d, vif.rdata_tag[d], rec.tag));
           end
@@ -107,7 +111,7 @@ package tb_buf_pkg;
           reading[rec.ptr]--;
           if (reading[rec.ptr] == 0) reading.delete(rec.ptr);
         end
-        if (expected[d].size() != 0 && cycles > expected[d][0].accepted + 3) begin
+        if (expected[d].size() != 0 && cycles > expected[d][0].accepted + SlowRead) begin
           fail($sformatf("direction %0d read of %0d did not return", d, expected[d][0].ptr));
           void'(expected[d].pop_front());
         end
@@ -258,12 +262,12 @@ package tb_buf_pkg;
       want  = '{1'b0, 1'b0};
       fill('{make_ptr(bank, 1), make_ptr(bank, 2)});
 
-      rd[0] = '{1'b1, make_ptr(bank, 1), 1'b0, 3};
-      rd[1] = '{1'b1, make_ptr(bank, 2), 1'b1, 2};
+      rd[0] = '{1'b1, make_ptr(bank, 1), 1'b0, SlowRead};
+      rd[1] = '{1'b1, make_ptr(bank, 2), 1'b1, FastRead};
       step(rd, offer, ptr, want);
       idle(4);
-      rd[0] = '{1'b1, make_ptr(bank, 1), 1'b1, 2};
-      rd[1] = '{1'b1, make_ptr(bank, 2), 1'b0, 3};
+      rd[0] = '{1'b1, make_ptr(bank, 1), 1'b1, FastRead};
+      rd[1] = '{1'b1, make_ptr(bank, 2), 1'b0, SlowRead};
       step(rd, offer, ptr, want);
       idle(4);
 
@@ -271,12 +275,12 @@ package tb_buf_pkg;
       rd[1] = '{1'b1, make_ptr(bank, 2), 1'b1, 0};
       step(rd, offer, ptr, want);
       idle(4);
-      tie_winner = last_latency[0] == 2 ? 0 : 1;
+      tie_winner = last_latency[0] == FastRead ? 0 : 1;
       rd[0].lossless = 1'b0;
       rd[1].lossless = 1'b0;
       step(rd, offer, ptr, want);
       idle(4);
-      if (last_latency[tie_winner] != 3 || last_latency[1-tie_winner] != 2) begin
+      if (last_latency[tie_winner] != SlowRead || last_latency[1-tie_winner] != FastRead) begin
         fail("read ties did not alternate");
       end
     endtask
@@ -290,7 +294,7 @@ package tb_buf_pkg;
       int unsigned target = make_ptr(bank, 9);
       fill('{make_ptr(bank, 7), make_ptr(bank, 8)});
 
-      rd[0] = '{1'b1, make_ptr(bank, 7), 1'b0, 2};
+      rd[0] = '{1'b1, make_ptr(bank, 7), 1'b0, FastRead};
       rd[1].valid = 1'b0;
       offer = '{1'b0, 1'b0};
       ptr = '{0, 0};
@@ -298,7 +302,7 @@ package tb_buf_pkg;
       step(rd, offer, ptr, want);
 
       rd[0].valid = 1'b0;
-      rd[1] = '{1'b1, make_ptr(bank, 8), 1'b1, 3};
+      rd[1] = '{1'b1, make_ptr(bank, 8), 1'b1, SlowRead};
       offer = '{1'b1, 1'b0};
       ptr = '{target, 0};
       want = '{1'b1, 1'b0};
@@ -306,7 +310,7 @@ package tb_buf_pkg;
       step(rd, offer, ptr, want);
       if (mem[target] != vif.wr_data[0]) fail("the write into a read bank was refused");
 
-      rd[0] = '{1'b1, target, 1'b0, 3};
+      rd[0] = '{1'b1, target, 1'b0, SlowRead};
       rd[1].valid = 1'b0;
       offer = '{1'b0, 1'b0};
       want = '{1'b0, 1'b0};
