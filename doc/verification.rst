@@ -272,7 +272,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A remap whose new destination reaches several queues (a multicast group, or a removed flow whose PCP fallback is multicast) gets no hold, so the flow's order across that commit is not kept.
      - The queue manager appends a side list to one queue only.
    * - \-
-     - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 5-cycle margin of the residence budget.
+     - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
      - The read engine accepts one selection per direction per cycle.
    * - \-
      - A strict selected-frame FIFO full of frames of a paused priority keeps the port from starting lower-class frames until the pause lifts.
