@@ -341,7 +341,7 @@ A commit request is checked in the order below, and the first failure is reporte
      - Refused when
    * - 1
      - BUSY (1)
-     - the previous accepted commit has not completed or has not been applied
+     - the previous accepted commit has not completed or has not been applied, or a hold stands whose epoch is 32,768 or more before EPOCH
    * - 2
      - STAGING (7)
      - a staging command or a replay is running
@@ -356,7 +356,7 @@ A commit request is checked in the order below, and the first failure is reporte
      - the remaps need more holds in one direction than that direction has free (16 per direction)
    * - 6
      - HOLD_PENDING (5)
-     - a logged flow or PCP entry names a key that still has a hold from an earlier commit
+     - a logged flow or PCP entry names a key that still has a hold from an earlier commit, or a logged flow entry belongs to an ingress port one of whose PCP entries still has such a hold
 
 A commit with nothing staged is allowed and still advances the epoch.
 
@@ -389,7 +389,11 @@ Remap holds
 
 A staged entry whose frames go to exactly one new queue, and which had some other old queue, gives a remap hold, so that the order of its flow is kept. The old queues of a flow entry are the queue of its old entry, or for a flow that had no entry every queue that the port's committed PCP table reaches. The new queue of a removed flow entry is its PCP fallback. A PCP entry gives a hold keyed by port and PCP. A multicast destination counts as the queue of its class on each member port.
 
-While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table) whose epoch is the commit's or a later one wait on a side list instead of their queue. When every frame of the old epoch has been enqueued or dropped, the number of frames enqueued so far to each old queue becomes the hold's fence for that queue. When every old queue has dequeued (sent or flushed) up to its fence, the side list is appended to the new queue in one step, and later frames go to the queue directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
+While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table) whose epoch is the commit's or a later one wait on a side list instead of their queue. When every frame of the old epoch has been enqueued or dropped, the number of frames enqueued so far to each old queue becomes the hold's fence for that queue. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. When every old queue has counted up to its fence, the side list is appended to the new queue in one step, and later frames go to the queue directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
+
+Frames of a flow that miss the flow table wait on the hold of their PCP entry, and a new flow entry would take the later frames past them. A commit that stages a flow entry is therefore refused with HOLD_PENDING while a PCP entry of the same ingress port still has a hold from an earlier commit.
+
+A hold compares frame epochs with its own in serial order on 16 bits, which holds for 32,768 epochs. A commit is therefore refused with BUSY while a hold stands whose epoch is 32,768 or more before EPOCH. COMMIT_STATUS.BUSY stays clear in that case, and software waits for the hold to end as it waits for a commit.
 
 Enables and flushes
 ~~~~~~~~~~~~~~~~~~~

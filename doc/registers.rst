@@ -464,7 +464,7 @@ COMMIT_STATUS.ERROR gives the result of the last commit request. The checks are 
      - The commit was accepted, and COMMIT_STATUS.EPOCH holds its epoch.
    * - 1
      - BUSY
-     - The previous commit has not completed or has not been applied.
+     - The previous commit has not completed or has not been applied, or a remap hold 32,768 or more epochs old still stands.
    * - 7
      - STAGING
      - A staging command is running.
@@ -479,7 +479,7 @@ COMMIT_STATUS.ERROR gives the result of the last commit request. The checks are 
      - The remaps need more holds than are free in one direction (16 per direction).
    * - 5
      - HOLD_PENDING
-     - A staged entry names a key that still has a hold from an earlier commit.
+     - A staged entry names a key that still has a hold from an earlier commit, or a staged flow entry belongs to a port with a held PCP entry.
    * - 6
      - (none)
      - Not used.

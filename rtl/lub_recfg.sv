@@ -59,6 +59,10 @@ module lub_recfg
     input  logic            [   NUM_DIRS-1:0]                walker_idle_i,
     input  logic            [ NUM_QUEUES-1:0][         15:0] enq_frames_i,
     input  logic            [ NUM_QUEUES-1:0][         15:0] deq_frames_i,
+    // selections, and the frames that left them by a start or a return
+    input  logic            [   NUM_DIRS-1:0]                pop_valid_i,
+    input  lub_queue_t      [   NUM_DIRS-1:0]                pop_queue_i,
+    input  logic            [ NUM_QUEUES-1:0][          1:0] out_events_i,
     output lub_hold_t       [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_o,
     output logic            [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_release_o,
     input  logic            [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_parked_i
@@ -67,6 +71,9 @@ module lub_recfg
   localparam int unsigned FLIGHT_W = 16;
   localparam logic [15:0] CROSS_NONE = 16'hFFFF;
   localparam logic [15:0] CROSS_MAX = 16'hFFFE;
+  // two selected-frame FIFOs of two frames per port
+  localparam int unsigned SELECTED_MAX = 4;
+  localparam int unsigned SELECTED_W = $clog2(SELECTED_MAX + 1);
 
   // frames between first beat and outcome, per ingress port and epoch parity
   logic [NUM_PORTS-1:0][1:0][FLIGHT_W-1:0] flight_q;
@@ -112,6 +119,7 @@ module lub_recfg
   logic holds_done;
   logic remap_full;
   logic hold_pending;
+  logic hold_aged;
   logic flush_quiet;
   lub_commit_err_e early_err;
   logic decide;
@@ -123,6 +131,46 @@ module lub_recfg
   logic applied;
   logic other_bank;
   logic cur_bank;
+
+  // frames of each queue that have left it for good: the dequeue count counts a frame at
+  // selection, so the frames selected and neither started nor returned are taken off
+  logic [NUM_DIRS-1:0] pop_valid_q;
+  lub_queue_t [NUM_DIRS-1:0] pop_queue_q;
+  logic [NUM_QUEUES-1:0] popped;
+  logic [NUM_QUEUES-1:0][15:0] deq_frames_q;
+  logic [NUM_QUEUES-1:0][SELECTED_W-1:0] selected_q;
+  logic [NUM_QUEUES-1:0][15:0] out_frames_q;
+
+  always_comb begin
+    popped = '0;
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+        if (pop_valid_q[d] && pop_queue_q[d] == lub_queue_t'(q)) begin
+          popped[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // the dequeue count is delayed with the selections, so that a frame is never counted out
+  // before it is counted as selected
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_valid_q  <= '0;
+      pop_queue_q  <= '0;
+      deq_frames_q <= '0;
+      selected_q   <= '0;
+      out_frames_q <= '0;
+    end else begin
+      pop_valid_q  <= pop_valid_i;
+      pop_queue_q  <= pop_queue_i;
+      deq_frames_q <= deq_frames_i;
+      for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+        selected_q[q]   <= selected_q[q] + SELECTED_W'(popped[q]) - SELECTED_W'(out_events_i[q]);
+        out_frames_q[q] <= deq_frames_q[q] - 16'(selected_q[q]);
+      end
+    end
+  end
 
   assign cur_bank   = epoch_q[0];
   assign other_bank = !epoch_q[0];
@@ -159,7 +207,7 @@ module lub_recfg
 
   // checks
   always_comb begin
-    if (busy_q) begin
+    if (busy_q || hold_aged) begin
       early_err = COMMIT_ERR_BUSY;
     end else if (stage_busy_i) begin
       early_err = COMMIT_ERR_STAGING;
@@ -209,6 +257,8 @@ module lub_recfg
       .accept_i          (accept),
       .refuse_i          (refuse),
       .accept_epoch_i    (epoch_q + 1'b1),
+      .epoch_i           (epoch_q),
+      .aged_o            (hold_aged),
       .drain_i           (drain),
       .log_count_i       (log_count_i),
       .log_rd_idx_o      (log_rd_idx_o),
@@ -221,7 +271,7 @@ module lub_recfg
       .groups_cur_i      (mc_groups_q[cur_bank]),
       .groups_new_i      (mc_groups_shadow_i),
       .enq_frames_i      (enq_frames_i),
-      .deq_frames_i      (deq_frames_i),
+      .out_frames_i      (out_frames_q),
       .hold_o            (hold_o),
       .hold_release_o    (hold_release_o),
       .hold_parked_i     (hold_parked_i)
@@ -425,5 +475,10 @@ module lub_recfg
   `LUB_ASSERT(PendingWhileReplaying, replay_wait_q |-> commit_pending_o)
   `LUB_ASSERT(NoOverlap, accept |-> !busy_q)
   `LUB_ASSERT(AppliedEpochNotAhead, !epoch_before(epoch_q, applied_epoch_q))
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_selected_check
+    `LUB_ASSERT(LeaveAfterSelection, 32'(out_events_i[q]) <= 32'(selected_q[q]))
+    `LUB_ASSERT(SelectedInRange, 32'(selected_q[q]) <= SELECTED_MAX)
+  end
 
 endmodule

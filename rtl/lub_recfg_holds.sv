@@ -15,6 +15,8 @@ module lub_recfg_holds
     input  logic                                            accept_i,
     input  logic                                            refuse_i,
     input  lub_epoch_t                                      accept_epoch_i,
+    input  lub_epoch_t                                      epoch_i,
+    output logic                                            aged_o,
     input  logic                                            drain_i,
     // staging log
     input  logic           [  STAGE_LOG_W:0]                log_count_i,
@@ -33,7 +35,7 @@ module lub_recfg_holds
     input  lub_mc_groups_t                                  groups_new_i,
     // frame counts per queue
     input  logic           [ NUM_QUEUES-1:0][         15:0] enq_frames_i,
-    input  logic           [ NUM_QUEUES-1:0][         15:0] deq_frames_i,
+    input  logic           [ NUM_QUEUES-1:0][         15:0] out_frames_i,
     // holds, per direction
     output lub_hold_t      [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_o,
     output logic           [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_release_o,
@@ -332,8 +334,12 @@ module lub_recfg_holds
   logic key_taken;
   logic free_found;
   logic [HOLD_W-1:0] free_slot;
+  lub_port_t m_port;
 
-  // fences are passed when the dequeues reach them, in serial order
+  assign m_port = m_key_q[FLOW_KEY_W-1-:PORT_W];
+
+  // a fence is passed when the frames that started, were returned or were flushed reach it, in
+  // serial order; a frame only selected may still wait behind a pause
   always_comb begin
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
       for (int s = 0; s < int'(NUM_HOLDS); s++) begin
@@ -341,7 +347,7 @@ module lub_recfg_holds
           int unsigned queue;
           queue = (d == int'(DIR_UL)) ? NUM_DL_QUEUES + i : i;
           if (queue < NUM_QUEUES) begin
-            passed[d][s][i] = !epoch_before(deq_frames_i[queue], fence_q[d][s][i]);
+            passed[d][s][i] = !epoch_before(out_frames_i[queue], fence_q[d][s][i]);
           end else begin
             passed[d][s][i] = 1'b1;
           end
@@ -370,6 +376,13 @@ module lub_recfg_holds
       end
       if (!(state_q[m_dir_q][s] inside {HOLD_FREE, HOLD_STAGED})
           && pcp_hold_q[m_dir_q][s] == m_pcp_q && key_q[m_dir_q][s] == m_key_q) begin
+        key_taken = 1'b1;
+      end
+
+      // a flow entry would take frames that still miss to a held PCP entry of its port, and the
+      // hold cannot follow them into the flow table
+      if (!(state_q[m_dir_q][s] inside {HOLD_FREE, HOLD_STAGED}) && pcp_hold_q[m_dir_q][s]
+          && !m_pcp_q && (key_q[m_dir_q][s][FLOW_KEY_W-1-:PORT_W] == m_port)) begin
         key_taken = 1'b1;
       end
     end
@@ -473,6 +486,27 @@ module lub_recfg_holds
     end
   end
 
+  // holds whose epoch a further commit would put more than half the serial range behind
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] aged_q;
+  logic aged_any_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_q <= '0;
+      aged_any_q <= 1'b0;
+    end else begin
+      for (int d = 0; d < int'(NUM_DIRS); d++) begin
+        for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+          lub_epoch_t age;
+          age = epoch_i - epoch_q[d][s];
+          aged_q[d][s] <= hold_o[d][s].valid && age[EPOCH_W-1];
+        end
+      end
+      aged_any_q <= (aged_q != '0);
+    end
+  end
+
+  assign aged_o = aged_any_q;
   assign done_o = done_q;
   assign remap_full_o = remap_full_q;
   assign hold_pending_o = hold_pending_q;

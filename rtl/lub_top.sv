@@ -208,6 +208,9 @@ module lub_top
   logic            [   NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len;
   logic            [ NUM_QUEUES-1:0][           15:0] enq_frames;
   logic            [ NUM_QUEUES-1:0][           15:0] deq_frames;
+  logic            [ NUM_QUEUES-1:0][            1:0] out_events;
+  logic            [   NUM_DIRS-1:0]                  pop_valid;
+  lub_queue_t      [   NUM_DIRS-1:0]                  pop_queue;
   logic            [ NUM_QUEUES-1:0][           15:0] queue_frames;
   lub_cnt_t        [   NUM_DIRS-1:0]                  cells_held;
 
@@ -239,6 +242,12 @@ module lub_top
 
   // port enables in force for egress follow the current epoch
   assign port_enable_now = port_enable[epoch[0]];
+
+  // selections in queue numbers
+  assign pop_valid[DIR_UL] = ul_pop_valid;
+  assign pop_queue[DIR_UL] = lub_queue_t'(ul_pop_queue) + lub_queue_t'(NUM_DL_QUEUES);
+  assign pop_valid[DIR_DL] = dl_pop_valid;
+  assign pop_queue[DIR_DL] = lub_queue_t'(dl_pop_queue);
   assign ru_xoff_o = xoff[NUM_RU-1:0];
   assign du_xoff_o = xoff[NUM_PORTS-1:NUM_RU];
 
@@ -594,6 +603,7 @@ module lub_top
       .rel_members_o   (tx_rel_members[DIR_UL]),
       .ret_valid_o     (ret_valid[DIR_UL]),
       .ret_frame_o     (ret_frame[DIR_UL]),
+      .out_frames_o    (out_events[NUM_QUEUES-1:NUM_DL_QUEUES]),
       .rd_valid_o      (rd_valid[DIR_UL]),
       .rd_ptr_o        (rd_ptr[DIR_UL]),
       .rd_lossless_o   (rd_lossless[DIR_UL]),
@@ -647,6 +657,7 @@ module lub_top
       .rel_members_o   (tx_rel_members[DIR_DL]),
       .ret_valid_o     (ret_valid[DIR_DL]),
       .ret_frame_o     (ret_frame[DIR_DL]),
+      .out_frames_o    (out_events[NUM_DL_QUEUES-1:0]),
       .rd_valid_o      (rd_valid[DIR_DL]),
       .rd_ptr_o        (rd_ptr[DIR_DL]),
       .rd_lossless_o   (rd_lossless[DIR_DL]),
@@ -726,6 +737,9 @@ module lub_top
       .walker_idle_i        (walker_idle),
       .enq_frames_i         (enq_frames),
       .deq_frames_i         (deq_frames),
+      .pop_valid_i          (pop_valid),
+      .pop_queue_i          (pop_queue),
+      .out_events_i         (out_events),
       .hold_o               (hold),
       .hold_release_o       (hold_release),
       .hold_parked_i        (hold_parked)

@@ -33,6 +33,7 @@ module lub_tx
     output logic         [ NUM_RU-1:0]                  rel_members_o,
     output logic                                        ret_valid_o,
     output lub_frame_t                                  ret_frame_o,
+    output logic         [     NQ-1:0][            1:0] out_frames_o,
     // buffer reads
     output logic                                        rd_valid_o,
     output lub_ptr_t                                    rd_ptr_o,
@@ -83,6 +84,10 @@ module lub_tx
   logic        [NUM_OUT-1:0]             ret_req;
   lub_frame_t  [NUM_OUT-1:0]             ret_frame;
   logic        [NUM_OUT-1:0]             ret_gnt;
+  logic        [NUM_OUT-1:0][PRIO_W-1:0] ret_prio;
+  logic        [NUM_OUT-1:0]             start;
+  logic        [NUM_OUT-1:0][PRIO_W-1:0] start_prio;
+  logic        [     NQ-1:0][       1:0] out_frames_q;
   logic        [  OUT_W-1:0]             ret_idx;
   logic                                  ret_any;
   logic        [NUM_OUT-1:0]             req_valid;
@@ -170,6 +175,9 @@ module lub_tx
         .ret_req_o        (ret_req[p]),
         .ret_frame_o      (ret_frame[p]),
         .ret_grant_i      (ret_gnt[p]),
+        .ret_prio_o       (ret_prio[p]),
+        .start_o          (start[p]),
+        .start_prio_o     (start_prio[p]),
         .cell_valid_i     (cell_valid[p]),
         .cell_data_i      (rdata_i),
         .m_tdata_o        (m_tdata_o[p]),
@@ -245,6 +253,23 @@ module lub_tx
       end
     end
   end
+
+  // frames of each queue that left the selection, registered for timing; a later count only
+  // delays the end of a remap hold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_frames_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_OUT; p++) begin
+        for (int c = 0; c < NUM_PRIOS; c++) begin
+          out_frames_q[p*NUM_PRIOS+c] <= 2'(start[p] && start_prio[p] == PRIO_W'(c))
+              + 2'(ret_gnt[p] && ret_prio[p] == PRIO_W'(c));
+        end
+      end
+    end
+  end
+
+  assign out_frames_o = out_frames_q;
 
   `LUB_ASSERT(OneSelection, $onehot0(sel_ready_o))
   `LUB_ASSERT(SelectionOnValid, (sel_ready_o & ~sel_valid_i) == '0)

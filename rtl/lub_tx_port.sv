@@ -41,6 +41,10 @@ module lub_tx_port
     output logic                          ret_req_o,
     output lub_frame_t                    ret_frame_o,
     input  logic                          ret_grant_i,
+    output logic        [     PRIO_W-1:0] ret_prio_o,
+    // frame started
+    output logic                          start_o,
+    output logic        [     PRIO_W-1:0] start_prio_o,
     // read data
     input  logic                          cell_valid_i,
     input  logic        [     CELL_W-1:0] cell_data_i,
@@ -170,8 +174,11 @@ module lub_tx_port
 
   assign ret_req_o = strict_back || other_back;
   assign ret_frame_o = strict_back ? strict_frame : other_frame;
+  assign ret_prio_o = strict_back ? strict_prio : other_prio;
 
   assign start = grant_i && !active_q;
+  assign start_o = start;
+  assign start_prio_o = start_prio;
   assign strict_pop = (start && strict_go) || (ret_grant_i && strict_back);
   assign other_pop = (start && !strict_go) || (ret_grant_i && !strict_back);
 

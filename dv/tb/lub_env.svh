@@ -278,6 +278,9 @@ class lub_env;
       fail($sformatf("abort returned error %0d, expected %0d", error, expected));
   endtask
 
+  // ports with a PCP hold seen to have ended
+  bit pcp_hold_ended[int];
+
   // remap holds: released once every frame fenced in their old queues has left
   function bit hold_released(int log_key);
     for (int i = holds.size() - 1; i >= 0; i--) begin
@@ -285,6 +288,7 @@ class lub_env;
       if (holds[i].fence_cycle < 0) return 1'b0;
       if (scoreboard.pending_before(holds[i].old_queues, holds[i].fence_cycle) > 0) return 1'b0;
       model.hold_end[log_key&32'hF_FFFF][holds[i].epoch] = cycle_count;
+      if (log_key[20]) pcp_hold_ended[log_key[19:16]] = 1'b1;
       holds.delete(i);
     end
     return 1'b1;
@@ -310,9 +314,12 @@ class lub_env;
 
   function void report_holds();
     foreach (model.log_keys[i]) begin
+      int keys[$];
+      blocking_keys(model.log_keys[i], keys);
       $display("staged key %h", model.log_keys[i]);
       foreach (holds[h]) begin
-        if (holds[h].log_key != model.log_keys[i]) continue;
+        if (!(holds[h].log_key inside {keys})) continue;
+        $display("  hold of key %h", holds[h].log_key);
         $display("  hold accepted at %0d, fenced at %0d, old queues %p", holds[h].accept_cycle,
                  holds[h].fence_cycle, holds[h].old_queues);
         foreach (holds[h].old_queues[q]) scoreboard.report_queue(holds[h].old_queues[q]);
@@ -320,6 +327,39 @@ class lub_env;
       if (model.hold_end.exists(model.log_keys[i] & 32'hF_FFFF))
         $display("  holds seen ended %p", model.hold_end[model.log_keys[i]&32'hF_FFFF]);
     end
+  endfunction
+
+  // keys whose holds refuse a staged key: its own, and for a flow entry every held PCP entry
+  // of its port
+  function void blocking_keys(int log_key, ref int keys[$]);
+    keys.delete();
+    keys.push_back(log_key);
+    if (log_key[20]) return;
+    foreach (holds[i]) begin
+      if (holds[i].log_key[20] && holds[i].log_key[19:16] == log_key[19:16] &&
+          !(holds[i].log_key inside {keys})) begin
+        keys.push_back(holds[i].log_key);
+      end
+    end
+  endfunction
+
+  // a standing hold 32,768 or more epochs old refuses commits with BUSY: 1 when certain, 2 when
+  // possible because its end is not yet seen
+  function int aged_hold();
+    int keys[$];
+    int aged;
+    foreach (holds[i]) begin
+      if (((model.epoch - holds[i].epoch) & 32'hFFFF) >= 32'h8000 &&
+          !(holds[i].log_key inside {keys})) begin
+        keys.push_back(holds[i].log_key);
+      end
+    end
+    aged = 0;
+    foreach (keys[i]) begin
+      if (hold_certain(keys[i])) aged = 1;
+      else if (aged == 0 && !hold_released(keys[i])) aged = 2;
+    end
+    return aged;
   endfunction
 
   function void holds_completed();
@@ -357,6 +397,8 @@ class lub_env;
     int expected_index;
     int new_epoch;
     int held;
+    int aged;
+    int keys[$];
     bit busy_possible;
     bit released[int];
     longint start;
@@ -364,7 +406,10 @@ class lub_env;
     busy_possible = model.commit_pending;
     expected = model.check_commit(ports, expected_over, expected_index);
     sweep_holds();
-    foreach (model.log_keys[i]) released[model.log_keys[i]] = hold_released(model.log_keys[i]);
+    foreach (model.log_keys[i]) begin
+      blocking_keys(model.log_keys[i], keys);
+      foreach (keys[k]) released[keys[k]] = hold_released(keys[k]);
+    end
     start = cycle_count;
     scoreboard.open_window();
     apb.commit(ports, new_epoch, error, over, over_index);
@@ -376,13 +421,29 @@ class lub_env;
       expected = model.check_commit(ports, expected_over, expected_index);
     end
 
+    if (expected != COMMIT_BUSY) begin
+      aged = aged_hold();
+      if (aged == 1 || (aged == 2 && error == COMMIT_BUSY)) expected = COMMIT_BUSY;
+    end
+
     // HOLD_PENDING is certain while a fenced frame cannot have left, and possible until all have
     if (expected == COMMIT_OK) begin
       held = 0;
       foreach (model.log_keys[i]) begin
-        if (released.exists(model.log_keys[i]) && released[model.log_keys[i]]) continue;
-        if (hold_certain(model.log_keys[i])) held = 1;
-        else if (held == 0 && !hold_released(model.log_keys[i])) held = 2;
+        blocking_keys(model.log_keys[i], keys);
+        foreach (keys[k]) begin
+          if (released.exists(keys[k]) && released[keys[k]]) continue;
+          if (hold_certain(keys[k])) held = 1;
+          else if (held == 0 && !hold_released(keys[k])) held = 2;
+        end
+      end
+      // a held PCP entry of a staged flow's port may still refuse it after the hold is seen to
+      // end, because what the scoreboard sees leave is only a bound on the fences
+      if (held == 0 && error == COMMIT_HOLD_PENDING) begin
+        foreach (model.log_keys[i]) begin
+          if (model.log_keys[i][20]) continue;
+          if (pcp_hold_ended.exists(model.log_keys[i][19:16])) held = 2;
+        end
       end
       if (held == 1 || (held == 2 && error == COMMIT_HOLD_PENDING)) expected = COMMIT_HOLD_PENDING;
     end

@@ -1125,6 +1125,9 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_recfg_random recfg_random;
   lub_test_remap_idle_old_queue remap_idle_old_queue;
   lub_test_remap_flow_removal remap_flow_removal;
+  lub_test_recfg_fence_at_start recfg_fence_at_start;
+  lub_test_recfg_flow_over_pcp_hold recfg_flow_over_pcp_hold;
+  lub_test_recfg_epoch_wrap recfg_epoch_wrap;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1270,6 +1273,18 @@ function automatic lub_test make_test(string name, lub_env env);
     "remap_flow_removal": begin
       remap_flow_removal = new(env);
       return remap_flow_removal;
+    end
+    "recfg_fence_at_start": begin
+      recfg_fence_at_start = new(env);
+      return recfg_fence_at_start;
+    end
+    "recfg_flow_over_pcp_hold": begin
+      recfg_flow_over_pcp_hold = new(env);
+      return recfg_flow_over_pcp_hold;
+    end
+    "recfg_epoch_wrap": begin
+      recfg_epoch_wrap = new(env);
+      return recfg_epoch_wrap;
     end
     default: return null;
   endcase

@@ -1019,3 +1019,225 @@ class lub_test_remap_flow_removal extends lub_test_more;
     env.check_empty();
   endtask
 endclass
+
+// flow X of RU port 0 moves from queue 69 (round robin) to queue 70 (strict) of DU port 8
+class lub_test_recfg_order extends lub_test_more;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  lub_flow flow;
+  int older[int];
+  int newer[int];
+
+  function lub_frame send_one(int size, ref int ids[int]);
+    lub_frame frame;
+    frame = flow_frame(flow, size);
+    ids[frame.id] = 1;
+    env.driver[0].put(frame);
+    return frame;
+  endfunction
+
+  task queue_setup();
+    env.write(queue_reg(69, QueueCfg), 32'h60);
+    env.write(queue_reg(70, QueueCfg), 32'h61);
+  endtask
+
+  // no newer frame of the flow has left
+  task check_parked(string when);
+    if (count_seen(8, newer) != 0) begin
+      fail($sformatf("port 8 sent a newer frame of the flow %s, ahead of an older one", when));
+    end
+  endtask
+
+  task finish();
+    int all[int];
+    int later;
+    later = 0;
+    env.pause.set_bit(8, 5, 1'b0);
+    env.stall_ok = 1'b0;
+    env.drain();
+    foreach (older[id]) all[id] = 1;
+    foreach (newer[id]) all[id] = 1;
+    if (count_seen(8, all) != all.num()) begin
+      fail($sformatf("port 8 sent %0d of the %0d frames of the flow", count_seen(8, all), all.num()));
+    end
+    foreach (older[id]) begin
+      foreach (newer[n]) begin
+        if (cycle_seen(8, n) >= 0 && cycle_seen(8, n) < cycle_seen(8, id)) later++;
+      end
+    end
+    if (later != 0) fail($sformatf("%0d newer frames of the flow left before an older one", later));
+    void'(order_errors(8, all));
+  endtask
+endclass
+
+// a frame selected but not yet started still fences its old queue
+class lub_test_recfg_fence_at_start extends lub_test_recfg_order;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  // the pause rises a chosen number of cycles after the frame's last beat in; it catches the
+  // frame between its selection and its start when QUEUE_FRAMES is 0 and the wire stays quiet
+  task try_pause(int delay, output bit caught);
+    lub_frame frame;
+    bit [31:0] frames;
+    int ids[int];
+    frame = send_one(256, ids);
+    wait (env.scoreboard.sent.exists(frame.id));
+    while (cycle_count < frame.last_cycle + delay) @(posedge env.ctrl_vif.clk);
+    env.pause.set_bit(8, 5, 1'b1);
+    env.cycles(400);
+    env.read(queue_reg(69, QueueFrames), frames);
+    caught = (frames[15:0] == 0) && (cycle_seen(8, frame.id) < 0);
+    if (caught) begin
+      older[frame.id] = 1;
+    end else begin
+      env.pause.set_bit(8, 5, 1'b0);
+      env.cycles(400);
+    end
+  endtask
+
+  task body();
+    int error;
+    bit caught;
+    flow = make_flow(0, 1'b1, 'h0001, 1'b1, 5, KIND_UNICAST, 69, 5);
+    env.add_flow(flow);
+    queue_setup();
+    env.apply_plan(env.plan);
+    start_watch(10'h100);
+
+    env.stall_ok = 1'b1;
+    caught = 1'b0;
+    for (int delay = 0; delay < 64 && !caught; delay++) try_pause(delay, caught);
+    if (!caught) begin
+      fail("no pause caught a frame of the flow between its selection and its start");
+      return;
+    end
+    $display("frame of the flow held between selection and start at %0d", cycle_count);
+
+    env.stage_flow(0, 'h0001, KIND_UNICAST, 70, 5, 0, error);
+    env.commit(10'h001, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    void'(send_one(256, newer));
+    env.wait_drivers_idle();
+    env.cycles(2000);
+    check_parked("while the older one was selected and paused");
+    finish();
+    env.check_counters(10'h101, env.queues_of(10'h100));
+    env.check_empty(env.queues_of(10'h100));
+  endtask
+endclass
+
+// a flow entry staged while the PCP entry its frames missed to still has a hold
+class lub_test_recfg_flow_over_pcp_hold extends lub_test_recfg_order;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lub_flow pcp;
+    int error;
+    flow = make_flow(0, 1'b1, 'h0001, 1'b1, 5, KIND_UNICAST, 69, 5);
+    pcp  = make_flow(0, 1'b0, 0, 1'b1, 5, KIND_UNICAST, 69, 5);
+    env.add_flow(pcp);
+    queue_setup();
+    env.apply_plan(env.plan);
+    start_watch(10'h100);
+
+    // the flow has no entry, so its frames take PCP 5
+    env.stall_ok = 1'b1;
+    env.pause.set_bit(8, 5, 1'b1);
+    void'(send_one(256, older));
+    env.wait_drivers_idle();
+    env.cycles(200);
+    env.stage_pcp(0, 5, KIND_UNICAST, 70, 5, 0, error);
+    env.commit(10'h001, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    env.cycles(500);
+
+    // the hold on PCP 5 stands, so a flow entry of the port is refused
+    env.stage_flow(0, 'h0001, KIND_UNICAST, 70, 5, 0, error);
+    env.commit(10'h001, error, COMMIT_HOLD_PENDING);
+    if (error == COMMIT_OK) env.wait_applied(env.epoch);
+    env.cycles(500);
+    void'(send_one(256, newer));
+    env.wait_drivers_idle();
+    env.cycles(2000);
+    check_parked("after the flow entry was staged");
+    finish();
+
+    // once the hold has ended the same entry is accepted
+    while (!env.hold_released({1'b1, 4'd0, 16'd5})) env.cycles(64);
+    env.commit(10'h001, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    older.delete();
+    newer.delete();
+    env.stall_ok = 1'b1;
+    void'(send_one(300, newer));
+    finish();
+    env.check_counters(10'h101, env.queues_of(10'h100));
+    env.check_empty(env.queues_of(10'h100));
+  endtask
+endclass
+
+// a hold that stands while the epoch runs half its range ahead
+class lub_test_recfg_epoch_wrap extends lub_test_recfg_order;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int error;
+    int commits;
+    int refused;
+    int hold_epoch;
+    flow = make_flow(0, 1'b1, 'h0001, 1'b1, 5, KIND_UNICAST, 69, 5);
+    env.add_flow(flow);
+    queue_setup();
+    env.apply_plan(env.plan);
+    start_watch(10'h100);
+    if (!$value$plusargs("WRAP_COMMITS=%d", commits)) commits = 32769;
+    env.max_cycles = 400000 + longint'(commits) * 400;
+
+    env.stall_ok = 1'b1;
+    env.pause.set_bit(8, 5, 1'b1);
+    void'(send_one(256, older));
+    env.wait_drivers_idle();
+    env.cycles(200);
+    env.stage_flow(0, 'h0001, KIND_UNICAST, 70, 5, 0, error);
+    env.commit(10'h001, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    hold_epoch = env.epoch;
+
+    // commits with nothing staged; once the epoch is 32,768 past the hold they are refused with
+    // BUSY
+    refused = 0;
+    for (int i = 0; i < commits; i++) begin
+      env.commit(10'h001, error);
+      if (error == COMMIT_OK) begin
+        env.wait_applied(env.epoch);
+      end else begin
+        refused++;
+      end
+    end
+    $display("%0d commits, %0d refused, epoch %0d, hold epoch %0d", commits, refused, env.epoch,
+             hold_epoch);
+    if (commits > 32768 && ((env.epoch - hold_epoch) & 32'hFFFF) != 32768) begin
+      fail($sformatf("the epoch ran %0d ahead of a standing hold", (env.epoch - hold_epoch) & 32'hFFFF
+           ));
+    end
+    void'(send_one(256, newer));
+    env.wait_drivers_idle();
+    env.cycles(2000);
+    check_parked("after the epoch ran ahead of the hold");
+    finish();
+
+    // once the hold has ended commits are accepted again
+    env.commit(10'h001, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    env.check_counters(10'h101, env.queues_of(10'h100));
+    env.check_empty(env.queues_of(10'h100));
+  endtask
+endclass

@@ -284,6 +284,9 @@ module tb_csr;
       .walker_idle_i        (2'b11),
       .enq_frames_i         (enq_frames),
       .deq_frames_i         (deq_frames),
+      .pop_valid_i          ('0),
+      .pop_queue_i          ('0),
+      .out_events_i         ('0),
       .hold_o               (hold),
       .hold_release_o       (hold_release),
       .hold_parked_i        ('0)

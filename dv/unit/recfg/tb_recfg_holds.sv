@@ -43,14 +43,16 @@ module tb_recfg_holds;
   logic log_rd_new_valid;
   lub_mc_groups_t groups;
   logic [NUM_QUEUES-1:0][15:0] enq_frames;
-  logic [NUM_QUEUES-1:0][15:0] deq_frames;
+  logic [NUM_QUEUES-1:0][15:0] out_frames;
   lub_hold_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] hold;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_release;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_parked;
+  logic aged;
 
   row_t log_rows[$];
   hold_t expected[$];
   lub_epoch_t epoch;
+  lub_epoch_t hold_epoch;
   int errors;
   longint cycle;
 
@@ -71,6 +73,8 @@ module tb_recfg_holds;
       .accept_i          (accept),
       .refuse_i          (refuse),
       .accept_epoch_i    (accept_epoch),
+      .epoch_i           (epoch),
+      .aged_o            (aged),
       .drain_i           (drain),
       .log_count_i       (log_count),
       .log_rd_idx_o      (log_rd_idx),
@@ -83,7 +87,7 @@ module tb_recfg_holds;
       .groups_cur_i      (groups),
       .groups_new_i      (groups),
       .enq_frames_i      (enq_frames),
-      .deq_frames_i      (deq_frames),
+      .out_frames_i      (out_frames),
       .hold_o            (hold),
       .hold_release_o    (hold_release),
       .hold_parked_i     (hold_parked)
@@ -160,7 +164,7 @@ module tb_recfg_holds;
   function automatic bit fences_passed(hold_t entry);
     foreach (entry.fence[queue]) begin
       if (entry.fence[queue] < 0) return 1'b0;
-      if (16'(deq_frames[queue] - 16'(entry.fence[queue])) >= 16'h8000) return 1'b0;
+      if (16'(out_frames[queue] - 16'(entry.fence[queue])) >= 16'h8000) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -215,9 +219,9 @@ module tb_recfg_holds;
     enq_frames[queue] = 16'(count);
   endtask
 
-  task automatic set_deq(int queue, int count);
+  task automatic set_out(int queue, int count);
     @(negedge clk);
-    deq_frames[queue] = 16'(count);
+    out_frames[queue] = 16'(count);
   endtask
 
   task automatic settle();
@@ -290,7 +294,7 @@ module tb_recfg_holds;
     drain = 1'b0;
     groups = '0;
     enq_frames = '0;
-    deq_frames = '0;
+    out_frames = '0;
     hold_parked = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -308,14 +312,14 @@ module tb_recfg_holds;
     commit(1'b0, accepted);
     drain_epoch();
     set_enq(3, 31);
-    set_deq(3, 9);
+    set_out(3, 9);
     settle();
     if (released_count() != 0) fail("a hold ended before its fence");
 
     // a key whose hold stands is refused
     add_row(1'b0, key_of(8, 'h0101), 5, 7);
     commit(1'b1, accepted);
-    set_deq(3, 10);
+    set_out(3, 10);
     settle();
     if (!expected[0].released) fail("the first hold did not end at its own fence");
     if (expected[1].released) fail("the second hold ended before its fence");
@@ -327,10 +331,10 @@ module tb_recfg_holds;
     drain_epoch();
     settle();
     if (!expected[2].released) fail("a hold on an empty old queue did not end");
-    set_deq(3, 24);
+    set_out(3, 24);
     settle();
     if (expected[1].released) fail("the second hold ended before its fence");
-    set_deq(3, 25);
+    set_out(3, 25);
     settle();
     if (!expected[1].released) fail("the second hold did not end at its fence");
 
@@ -341,9 +345,9 @@ module tb_recfg_holds;
     commit(1'b0, accepted);
     drain_epoch();
     set_enq(64, 'hFFFE);
-    set_deq(64, 'hFFF0);
+    set_out(64, 'hFFF0);
     set_enq(65, 'hFFF8);
-    set_deq(65, 'hFFF8);
+    set_out(65, 'hFFF8);
     add_row(1'b0, key_of(2, 'h0303), -1, 70);
     add_row(1'b1, key_of(2, 1), 65, 66);
     two_queues = '{64, 65};
@@ -354,16 +358,42 @@ module tb_recfg_holds;
     set_enq(65, 'h0002);
     drain_epoch();
     set_enq(64, 'h0010);
-    set_deq(65, 'h0001);
-    set_deq(64, 'hFFFF);
+    set_out(65, 'h0001);
+    set_out(64, 'hFFFF);
     settle();
     if (released_count() != 3) fail("an uplink hold ended before its fence");
-    set_deq(64, 'h0003);
+    set_out(64, 'h0003);
     settle();
     if (released_count() != 3) fail("a hold ended with one of its two old queues short");
-    set_deq(65, 'h0002);
+    set_out(65, 'h0002);
     settle();
     if (released_count() != 5) fail("the uplink holds did not end at their fences");
+
+    // a flow entry is refused while a PCP entry of its port has a hold, and a hold 32,768
+    // epochs old refuses further commits
+    add_row(1'b1, key_of(3, 2), 66, 67);
+    expect_hold(1'b1, key_of(3, 2), 67, '{66});
+    commit(1'b0, accepted);
+    hold_epoch = epoch;
+    set_enq(66, 4);
+    drain_epoch();
+    add_row(1'b0, key_of(3, 'h0404), -1, 68);
+    commit(1'b1, accepted);
+    add_row(1'b0, key_of(4, 'h0404), -1, 68);
+    commit(1'b0, accepted);
+    @(negedge clk);
+    epoch = hold_epoch + 16'h7FFF;
+    repeat (4) @(negedge clk);
+    if (aged) fail("a hold 32,767 epochs old refused further commits");
+    epoch = hold_epoch + 16'h8000;
+    repeat (4) @(negedge clk);
+    if (!aged) fail("a hold 32,768 epochs old did not refuse further commits");
+    set_out(66, 4);
+    settle();
+    if (released_count() != 6) fail("the PCP hold did not end at its fence");
+    if (aged) fail("an ended hold still refuses commits");
+    add_row(1'b0, key_of(3, 'h0404), -1, 68);
+    commit(1'b0, accepted);
 
     settle();
     if (errors == 0) $display("TEST PASSED");

@@ -125,6 +125,7 @@ module tb_tx
       .rel_members_o   (rel_members),
       .ret_valid_o     (ret_valid),
       .ret_frame_o     (ret_frame),
+      .out_frames_o    (),
       .rd_valid_o      (rd_valid),
       .rd_ptr_o        (rd_ptr),
       .rd_lossless_o   (rd_lossless),
