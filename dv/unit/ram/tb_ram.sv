@@ -100,12 +100,13 @@ module tb_ram #(
   int collisions;
   int errors;
 
+  // filled in whole 32-bit words, so no part-select runs past the word
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
+    logic [((WIDTH+31)/32)*32-1:0] word;
     for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
       word[bit_index+:32] = $urandom();
     end
-    return word;
+    return WIDTH'(word);
   endfunction
 
   // half the accesses go to a few addresses, among them both ends and the middle
