@@ -14,12 +14,13 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl
 SLANG_LINT := slang --quiet -Werror --top $(TOP)
 TEST_ARGS ?=
 
-.PHONY: ci lint elab test formal mutants model synth pnr tools-check tools-versions sim-templates clean
+.PHONY: ci lint elab test formal coverage mutants model synth pnr tools-check tools-versions sim-templates clean
 
-ci: lint test elab formal mutants
+ci: lint test elab formal coverage mutants
 
 include tools/tools.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 lint: $(addprefix lint-,$(BUILDS))
 elab: $(addprefix elab-,$(BUILDS))

@@ -43,7 +43,7 @@ class lub_coverage;
     port_cp: coverpoint du;
     tagged_cp: coverpoint has_vlan;
     ecpri_cp: coverpoint ecpri;
-    fault_cp: coverpoint fault;
+    fault_cp: coverpoint fault {bins kind[] = {[FAULT_NONE : FAULT_KEEP_SHORT]};}
     size_port_x: cross size_cp, port_cp;
     fault_port_x: cross fault_cp, port_cp;
     tagged_ecpri_x: cross tagged_cp, ecpri_cp;
@@ -80,11 +80,11 @@ class lub_coverage;
   endgroup
 
   covergroup drop_cg;
-    drop_cp: coverpoint drop;
+    drop_cp: coverpoint drop {bins reason[] = {[DROP_BAD : DROP_ADMISSION]};}
   endgroup
 
   covergroup event_cg;
-    event_cp: coverpoint event_kind;
+    event_cp: coverpoint event_kind {bins kind[] = {[EVENT_PAUSE_MID_FRAME : EVENT_BACKPRESSURE]};}
   endgroup
 
   function new();
