@@ -286,7 +286,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-The eighteen tests of the plan were run on the simulator and pass. The five review tests pass. Run four at a time on eight cores they take about two minutes together, and each takes between 15 and 60 seconds, throughput being the longest. The testbench was also built on Verilator for both builds, and the eighteen tests of the plan pass there too (throughput takes five minutes on Verilator). The review tests have not been run on Verilator. Under Verilator the RTL reached 98.4 % of its lines and 98.2 % of its branches in make coverage.
+All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random and recfg_epoch_wrap, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.2 % of its branches in make coverage.
 
 Known issues
 ------------
