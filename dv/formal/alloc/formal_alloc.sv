@@ -160,10 +160,10 @@ module formal_alloc #(
       for (int k = 0; k < int'(ROWS); k++) begin
         ringed[k] = ({1'b0, ROW_BITS'(ROW_BITS'(k) - u_alloc.g_bank[b].u_bank.ring_head_q)}
             < (ROW_BITS + 1)'(u_alloc.g_bank[b].u_bank.ring_fill_q));
-        ringed_row[k] = u_alloc.g_bank[b].u_bank.u_ring.mem_q[k];
+        ringed_row[k] = u_alloc.g_bank[b].u_bank.u_ring.g_flops.mem_q[k];
       end
       refill_row = u_alloc.g_bank[b].u_bank.refill_from_ring_q
-          ? u_alloc.g_bank[b].u_bank.u_ring.rd_data_q : u_alloc.g_bank[b].u_bank.refill_row_q;
+          ? u_alloc.g_bank[b].u_bank.u_ring.g_flops.rd_data_q : u_alloc.g_bank[b].u_bank.refill_row_q;
       bank_free = free_q[b*ROWS+:ROWS];
       bank_count = '0;
       for (int r = 0; r < int'(ROWS); r++) begin
