@@ -184,7 +184,7 @@ Targets
    * - Residence bound per lossless frame
      - The scoreboard bound, worst margin in cycles (``METRIC residence_worst_margin``)
      - residence
-     - 20 cycles to spare
+     - 19 cycles to spare
    * - Commit effective within 1,300 cycles
      - CROSS_TIME of each named port after the wait (``METRIC cross_time_portN``)
      - recfg_basic, drain_port
