@@ -9,6 +9,7 @@ common/lub_rr_arb.sv
 common/lub_sync2.sv
 lub_adm.sv
 lub_adm_carve.sv
+lub_adm_copies.sv
 lub_adm_count.sv
 lub_adm_pipe.sv
 lub_adm_xoff.sv

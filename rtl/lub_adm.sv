@@ -39,6 +39,10 @@ module lub_adm
     input  logic           [            1:0][NUM_PORTS-1:0] port_enable_i,
     input  logic           [ NUM_QUEUES-1:0]                queue_enable_i,
     input  lub_mc_groups_t [            1:0]                mc_groups_i,
+    // copy budgets, and copy descriptors freed by the downlink queue manager
+    input  lub_copy_cfg_t  [     NUM_RU-1:0]                copy_cfg_i,
+    input  logic           [     NUM_RU-1:0]                copy_rel_valid_i,
+    input  lub_copy_t      [     NUM_RU-1:0]                copy_rel_i,
     // partition
     input  lub_partition_t                                  part_target_i,
     input  logic                                            part_load_i,
@@ -53,6 +57,8 @@ module lub_adm
     output lub_cnt_t       [     NUM_PP-1:0]                pp_cells_o,
     output lub_cnt_t       [     NUM_PP-1:0]                pp_headroom_o,
     output lub_cnt_t                                        charged_cells_o,
+    output lub_cnt_t                                        mc_cells_o,
+    output lub_copies_t                                     copy_status_o,
     output logic                                            lossless_drop_o
 );
 
@@ -111,6 +117,10 @@ module lub_adm
   lub_charge_t [NUM_DIRS-1:0] chg;
   logic [NUM_DIRS-1:0] dir_lossless_drop;
 
+  // copy budgets of the downlink
+  lub_copy_room_t copy_room;
+  lub_copy_ev_t copy_ev;
+
   lub_adm_pipe #(
       .DIR     (DIR_UL),
       .MCAST_EN(MCAST_EN)
@@ -149,10 +159,15 @@ module lub_adm
       .hr_used_i      (pp_headroom[UL_PP_BASE+:UL_PP]),
       .hr_target_i    (hr_target[UL_PP_BASE+:UL_PP]),
       .hr_carve_i     (hr_carve[UL_PP_BASE+:UL_PP]),
+      .copy_room_i    ('0),
       .prior_valid_i  (1'b0),
       .prior_charge_i ('0),
       .chg_valid_o    (chg_valid[DIR_UL]),
       .chg_o          (chg[DIR_UL]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the uplink has no copies
+      .copy_o         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .lossless_drop_o(dir_lossless_drop[DIR_UL])
   );
 
@@ -194,10 +209,12 @@ module lub_adm
       .hr_used_i      (pp_headroom[DL_PP_BASE+:DL_PP]),
       .hr_target_i    (hr_target[DL_PP_BASE+:DL_PP]),
       .hr_carve_i     (hr_carve[DL_PP_BASE+:DL_PP]),
+      .copy_room_i    (copy_room),
       .prior_valid_i  (chg_valid[DIR_UL]),
       .prior_charge_i (chg[DIR_UL]),
       .chg_valid_o    (chg_valid[DIR_DL]),
       .chg_o          (chg[DIR_DL]),
+      .copy_o         (copy_ev),
       .lossless_drop_o(dir_lossless_drop[DIR_DL])
   );
 
@@ -272,16 +289,45 @@ module lub_adm
       .count_o    (shared_used)
   );
 
+  // cells of multicast frames count apart from the queues
+  logic [NUM_DIRS-1:0] inc_unicast;
+  logic [NUM_DIRS-1:0] inc_mcast;
+  logic [ NUM_REL-1:0] dec_unicast;
+  logic [ NUM_REL-1:0] dec_mcast;
+
+  always_comb begin
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      inc_unicast[d] = chg_valid[d] && !chg[d].acct.mcast;
+      inc_mcast[d]   = chg_valid[d] && chg[d].acct.mcast;
+    end
+    for (int r = 0; r < int'(NUM_REL); r++) begin
+      dec_unicast[r] = rel_valid_q[r] && !rel_q[r].acct.mcast;
+      dec_mcast[r]   = rel_valid_q[r] && rel_q[r].acct.mcast;
+    end
+  end
+
   lub_adm_count #(
       .N(NUM_QUEUES)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .inc_valid_i(chg_valid),
+      .inc_valid_i(inc_unicast),
       .inc_idx_i  (inc_queue),
-      .dec_valid_i(rel_valid_q),
+      .dec_valid_i(dec_unicast),
       .dec_idx_i  (dec_queue),
       .count_o    (queue_cells_o)
+  );
+
+  lub_adm_count #(
+      .N(1)
+  ) u_mcast (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(inc_mcast),
+      .inc_idx_i  ('0),
+      .dec_valid_i(dec_mcast),
+      .dec_idx_i  ('0),
+      .count_o    (mc_cells_o)
   );
 
   lub_adm_count #(
@@ -464,6 +510,8 @@ module lub_adm
 
   assign port_on = port_enable_i[epoch_bank_i];
 
+  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] cell_xoff;
+
   lub_adm_xoff u_xoff (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -472,8 +520,43 @@ module lub_adm
       .pp_cfg_i     (pp_cfg_i),
       .lossless_i   (lossless_i),
       .port_on_i    (port_on),
-      .xoff_o       (xoff_o)
+      .xoff_o       (cell_xoff)
   );
+
+  // copy budgets and the copy state of the DU port-priorities
+  logic [NUM_DU-1:0][NUM_PRIOS-1:0] copy_xoff;
+
+  if (MCAST_EN) begin : g_copies
+    lub_adm_copies u_copies (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .copy_cfg_i (copy_cfg_i),
+        .pp_cfg_i   (pp_cfg_i[DL_PP_BASE+:DL_PP]),
+        .port_on_i  (port_on[NUM_RU+:NUM_DU]),
+        .copy_i     (copy_ev),
+        .rel_valid_i(copy_rel_valid_i),
+        .rel_i      (copy_rel_i),
+        .room_o     (copy_room),
+        .status_o   (copy_status_o),
+        .xoff_o     (copy_xoff)
+    );
+  end else begin : g_no_copies
+    /* verilator lint_off UNUSEDSIGNAL */
+    // no copy is taken or released without multicast
+    logic unused_copy;
+    assign unused_copy = ^{copy_cfg_i, copy_rel_valid_i, copy_rel_i, copy_ev};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign copy_room = '0;
+    assign copy_status_o = '0;
+    assign copy_xoff = '0;
+  end
+
+  always_comb begin
+    xoff_o = cell_xoff;
+    for (int d = 0; d < int'(NUM_DU); d++) begin
+      xoff_o[NUM_RU+d] = cell_xoff[NUM_RU+d] | copy_xoff[d];
+    end
+  end
 
   // both directions can drop in one cycle, so the pulses queue up
   localparam int unsigned DROP_PENDING_W = 16;
@@ -554,7 +637,7 @@ module lub_adm
     `LUB_ASSERT(PoolUsedExact, 32'(pool_used_o[k]) == $past(pool_recount[k]))
   end
 
-  `LUB_ASSERT(QueuesMatchBudgets, queue_total == budget_total)
+  `LUB_ASSERT(QueuesMatchBudgets, queue_total + 32'(mc_cells_o) == budget_total)
   `LUB_ASSERT(WrittenWithinCharged, 32'(charged_cells_o) <= budget_total)
 `endif
 

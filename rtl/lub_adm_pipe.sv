@@ -56,12 +56,16 @@ module lub_adm_pipe
     input  lub_cnt_t       [        NPP-1:0]                hr_used_i,
     input  lub_cnt_t       [        NPP-1:0]                hr_target_i,
     input  lub_cnt_t       [        NPP-1:0]                hr_carve_i,
+    // copy budgets, downlink only
+    input  lub_copy_room_t                                  copy_room_i,
     // charge decided earlier in the same cycle by the other direction
     input  logic                                            prior_valid_i,
     input  lub_charge_t                                     prior_charge_i,
     // charge decided in this cycle
     output logic                                            chg_valid_o,
     output lub_charge_t                                     chg_o,
+    // copies taken, returned and refused
+    output lub_copy_ev_t                                    copy_o,
     // epoch bank of the latest frame of each ingress port
     output logic                                            lossless_drop_o
 );
@@ -178,6 +182,7 @@ module lub_adm_pipe
     first_acct.in_port = in_hdr.port;
     first_acct.cls = in_dest.cls;
     first_acct.lossless = lossless_i[in_dest.cls];
+    first_acct.mcast = mc_allowed && (in_dest.kind == DEST_MCAST);
   end
 
   // frame context per ingress port
@@ -328,6 +333,32 @@ module lub_adm_pipe
     end
   end
 
+  // copies decided per member at the first cell, then held per ingress port for the frame
+  logic [NUM_IN-1:0][NUM_RU-1:0] copy_members_q;
+  logic [NUM_IN-1:0][NUM_RU-1:0] copy_headroom_q;
+  logic [NUM_IN-1:0] copy_taken_q;
+  logic [NUM_RU-1:0] copy_accept;
+  logic [NUM_RU-1:0] copy_headroom;
+  logic [NUM_RU-1:0] cell_members;
+  logic [NUM_RU-1:0] cell_headroom;
+  logic d_decide;
+  logic d_copy_none;
+
+  always_comb begin
+    for (int m = 0; m < int'(NUM_RU); m++) begin
+      if (d_acct_q.lossless) begin
+        copy_accept[m]   = d_members_q[m] && (copy_room_i.resv[m] || copy_room_i.headroom[m]);
+        copy_headroom[m] = d_members_q[m] && !copy_room_i.resv[m] && copy_room_i.headroom[m];
+      end else begin
+        copy_accept[m]   = d_members_q[m] && copy_room_i.lossy[m];
+        copy_headroom[m] = 1'b0;
+      end
+    end
+  end
+
+  assign cell_members  = d_hdr_q.first ? copy_accept : copy_members_q[d_idx_q];
+  assign cell_headroom = d_hdr_q.first ? copy_headroom : copy_headroom_q[d_idx_q];
+
   // outcome of the cell
   logic d_dropped;
   logic d_bad;
@@ -340,9 +371,11 @@ module lub_adm_pipe
 
   assign d_dropped = (d_drop_q != DROP_NONE) || (!d_hdr_q.first && budget_drop_q[d_idx_q]);
   assign d_bad = d_hdr_q.last && (d_hdr_q.status != RX_OK);
-  assign d_needs_budget = !d_dropped && !d_bad;
+  assign d_decide = d_hdr_q.first && !d_dropped && !d_bad && (d_members_q != '0);
+  assign d_copy_none = d_decide && (copy_accept == '0);
+  assign d_needs_budget = !d_dropped && !d_bad && !d_copy_none;
   assign d_write = d_needs_budget && (budget != BUDGET_NONE);
-  assign d_no_budget = d_needs_budget && (budget == BUDGET_NONE);
+  assign d_no_budget = d_copy_none || (d_needs_budget && (budget == BUDGET_NONE));
   assign d_abort = d_hdr_q.last && !d_write;
 
   always_comb begin
@@ -363,7 +396,8 @@ module lub_adm_pipe
     d_ev.res = d_res_q;
     d_ev.charge.budget = d_write ? budget : BUDGET_NONE;
     d_ev.charge.acct = d_acct_q;
-    d_ev.members = d_members_q;
+    d_ev.members = cell_members;
+    d_ev.copy_headroom = cell_headroom;
   end
 
   // a cell without budget drops the rest of its frame
@@ -379,6 +413,40 @@ module lub_adm_pipe
   assign chg_valid_o  = d_advance && d_write;
   assign chg_o.budget = budget;
   assign chg_o.acct   = d_acct_q;
+
+  // copy budgets: taken with the first cell written, returned when the frame is dropped later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_taken_q <= '0;
+    end else if (d_advance) begin
+      if (d_hdr_q.first) begin
+        copy_taken_q[d_idx_q] <= d_write && (copy_accept != '0) && !d_hdr_q.last;
+      end else if (d_hdr_q.last) begin
+        copy_taken_q[d_idx_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d_advance && d_hdr_q.first) begin
+      copy_members_q[d_idx_q]  <= copy_accept;
+      copy_headroom_q[d_idx_q] <= copy_headroom;
+    end
+  end
+
+  always_comb begin
+    copy_o               = '0;
+    copy_o.take          = d_advance && d_write && d_hdr_q.first && (copy_accept != '0);
+    copy_o.take_members  = copy_accept;
+    copy_o.take_headroom = copy_headroom;
+    copy_o.ret           = d_advance && d_abort && !d_hdr_q.first && copy_taken_q[d_idx_q];
+    copy_o.ret_members   = copy_members_q[d_idx_q];
+    copy_o.ret_headroom  = copy_headroom_q[d_idx_q];
+    copy_o.chg.lossless  = d_acct_q.lossless;
+    copy_o.chg.in_port   = d_acct_q.in_port;
+    copy_o.chg.cls       = d_acct_q.cls;
+    copy_o.refused       = (d_advance && d_decide) ? (d_members_q & ~copy_accept) : '0;
+  end
 
   // decided cells wait here for a pointer and the write port
   logic out_push;
@@ -425,8 +493,9 @@ module lub_adm_pipe
     ev_o.ptr = head_ev.abort ? '0 : alloc_ptr_i;
   end
 
-  assign lossless_drop_o = ev_valid_o && ev_o.abort && (ev_o.drop == DROP_BUDGET) &&
-      ev_o.charge.acct.lossless;
+  // a refused lossless copy raises the same interrupt as a dropped lossless frame
+  assign lossless_drop_o = (ev_valid_o && ev_o.abort && (ev_o.drop == DROP_BUDGET) &&
+      ev_o.charge.acct.lossless) || ((copy_o.refused != '0) && d_acct_q.lossless);
 
   // handshakes
   `LUB_ASSERT(InPortOfDirection, in_valid_i |-> 32'(in_hdr.port) - PORT_BASE < NUM_IN)
@@ -445,6 +514,15 @@ module lub_adm_pipe
       LossyNeverReserved,
       chg_valid_o && !chg_o.acct.lossless |-> chg_o.budget inside {BUDGET_QMIN, BUDGET_SHARED})
   `LUB_ASSERT(QueueOfDirection, chg_valid_o |-> 32'(chg_o.acct.queue) - QUEUE_BASE < NQ)
+
+  // copies
+  `LUB_ASSERT(CopiesOfMembers, (copy_accept & ~d_members_q) == '0)
+  `LUB_ASSERT(HeadroomCopiesAccepted, (copy_headroom & ~copy_accept) == '0)
+  `LUB_ASSERT(CopiesWithCell, copy_o.take |-> chg_valid_o)
+  `LUB_ASSERT(CopiesReturnedOnce, copy_o.ret |-> !copy_o.take)
+  if (!MCAST_EN || (DIR != DIR_DL)) begin : g_no_copies
+    `LUB_ASSERT(NoCopies, !copy_o.take && (copy_o.refused == '0))
+  end
 
 `ifndef SYNTHESIS
   // cells of each port come as whole frames

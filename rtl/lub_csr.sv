@@ -40,6 +40,7 @@ module lub_csr
     output logic            [   NUM_PORTS-1:0]                  port_enable_shadow_o,
     output logic            [  NUM_QUEUES-1:0]                  queue_enable_shadow_o,
     output lub_mc_groups_t                                      mc_groups_shadow_o,
+    output lub_copy_cfg_t   [      NUM_RU-1:0]                  copy_cfg_o,
     // staging
     output logic                                                stage_valid_o,
     output lub_stage_req_t                                      stage_req_o,
@@ -74,6 +75,8 @@ module lub_csr
     input  logic            [  NUM_QUEUES-1:0]                  queue_min_pending_i,
     input  logic            [ NUM_RGROUPS-1:0]                  resv_pending_i,
     input  logic            [   NUM_PORTS-1:0][  NUM_PRIOS-1:0] xoff_i,
+    input  lub_cnt_t                                            mc_cells_i,
+    input  lub_copies_t                                         copy_status_i,
     // counter events
     input  logic            [   NUM_PORTS-1:0]                  rx_eof_i,
     input  lub_rx_status_e  [   NUM_PORTS-1:0]                  rx_status_i,
@@ -263,6 +266,8 @@ module lub_csr
       .queue_min_pending_i (queue_min_pending_i),
       .resv_pending_i      (resv_pending_i),
       .xoff_i              (xoff_i),
+      .mc_cells_i          (mc_cells_i),
+      .copy_status_i       (copy_status_i),
       .lossless_drop_i     (lossless_drop_i)
   );
 
@@ -284,7 +289,8 @@ module lub_csr
       .part_shadow_o        (part_shadow_o),
       .port_enable_shadow_o (port_enable_shadow_o),
       .queue_enable_shadow_o(queue_enable_shadow_o),
-      .mc_groups_shadow_o   (mc_groups_shadow_o)
+      .mc_groups_shadow_o   (mc_groups_shadow_o),
+      .copy_cfg_o           (copy_cfg_o)
   );
 
   // counters

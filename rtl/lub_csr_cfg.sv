@@ -23,7 +23,8 @@ module lub_csr_cfg
     output lub_partition_t                    part_shadow_o,
     output logic           [   NUM_PORTS-1:0] port_enable_shadow_o,
     output logic           [  NUM_QUEUES-1:0] queue_enable_shadow_o,
-    output lub_mc_groups_t                    mc_groups_shadow_o
+    output lub_mc_groups_t                    mc_groups_shadow_o,
+    output lub_copy_cfg_t  [      NUM_RU-1:0] copy_cfg_o
 );
 
   localparam int unsigned QMIN_FIELD = 16;
@@ -35,6 +36,7 @@ module lub_csr_cfg
   logic [NUM_PORTS-1:0] port_enable_q;
   logic [2:0][31:0] queue_enable_q;
   lub_mc_groups_t mc_groups_q;
+  lub_copy_cfg_t [NUM_RU-1:0] copy_cfg_q;
   logic [APB_DATA_W-1:0] rd_word_q;
 
   logic [PORT_W-1:0] port;
@@ -79,6 +81,7 @@ module lub_csr_cfg
   lub_cnt_t sel_headroom;
   lub_pp_cfg_t sel_pp;
   logic [31:0] sel_queue_enable;
+  lub_copy_cfg_t sel_copy;
 
   always_comb begin
     sel_port = '0;
@@ -88,6 +91,12 @@ module lub_csr_cfg
     sel_headroom = '0;
     sel_pp = '0;
     sel_queue_enable = '0;
+    sel_copy = '0;
+    for (int p = 0; p < int'(NUM_RU); p++) begin
+      if (index_i == INDEX_W'(p)) begin
+        sel_copy = copy_cfg_q[p];
+      end
+    end
     for (int p = 0; p < int'(NUM_PORTS); p++) begin
       if (index_i == INDEX_W'(p)) begin
         sel_port = port_cfg_q[p];
@@ -132,6 +141,9 @@ module lub_csr_cfg
       REG_PORT_ENABLE: old_word = 32'(port_enable_q);
       REG_QUEUE_ENABLE: old_word = sel_queue_enable;
       REG_MC_GROUP: old_word = 32'(mc_groups_q[mc_group]);
+      REG_COPY_RESV: old_word = 32'(sel_copy.resv);
+      REG_COPY_HEADROOM: old_word = 32'(sel_copy.headroom);
+      REG_COPY_LOSSY: old_word = 32'(sel_copy.lossy);
       default: old_word = '0;
     endcase
   end
@@ -154,6 +166,9 @@ module lub_csr_cfg
       port_enable_q <= '1;
       queue_enable_q <= {32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
       mc_groups_q <= '0;
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        copy_cfg_q[p] <= MCAST_EN ? copy_cfg_reset() : '0;
+      end
     end else if (wr_valid_i) begin
       unique case (reg_id_i)
         REG_PORT_CFG: begin
@@ -214,6 +229,21 @@ module lub_csr_cfg
             mc_groups_q[mc_group] <= new_word[NUM_RU-1:0];
           end
         end
+        REG_COPY_RESV: begin
+          if (MCAST_EN) begin
+            copy_cfg_q[port[2:0]].resv <= new_word[COPY_W-1:0];
+          end
+        end
+        REG_COPY_HEADROOM: begin
+          if (MCAST_EN) begin
+            copy_cfg_q[port[2:0]].headroom <= new_word[COPY_W-1:0];
+          end
+        end
+        REG_COPY_LOSSY: begin
+          if (MCAST_EN) begin
+            copy_cfg_q[port[2:0]].lossy <= new_word[COPY_W-1:0];
+          end
+        end
         default: ;
       endcase
     end
@@ -236,6 +266,7 @@ module lub_csr_cfg
   assign port_enable_shadow_o = port_enable_q;
   assign queue_enable_shadow_o = {queue_enable_q[2][15:0], queue_enable_q[1], queue_enable_q[0]};
   assign mc_groups_shadow_o = mc_groups_q;
+  assign copy_cfg_o = copy_cfg_q;
 
   `LUB_ASSERT(
       PortIndexInRange,

@@ -73,6 +73,14 @@ package lub_csr_pkg;
     REG_PP_HEADROOM,
     REG_PP_THRESH,
     REG_PP_CELLS,
+    REG_MC_CELLS,
+    REG_COPY_RESV,
+    REG_COPY_HEADROOM,
+    REG_COPY_LOSSY,
+    REG_COPY_USED,
+    REG_COPY_LOSSY_USED,
+    REG_COPY_DROPS,
+    REG_PP_COPIES,
     REG_COUNTER,
     REG_HIST_BIN
   } csr_reg_e;
@@ -136,6 +144,7 @@ package lub_csr_pkg;
       8'h10:   return target(REG_FREE_CELLS, '0);
       8'h14:   return target(REG_CHARGED_CELLS, '0);
       8'h18:   return target(REG_CYCLE, '0);
+      8'h1C:   return target(REG_MC_CELLS, '0);
       8'h20:   return target(REG_IRQ_STATUS, '0);
       8'h24:   return target(REG_IRQ_ENABLE, '0);
       8'h30:   return target(REG_FLOW_ETHERTYPE, '0);
@@ -193,6 +202,20 @@ package lub_csr_pkg;
     return target(REG_NONE, '0);
   endfunction
 
+  function automatic csr_target_t decode_copies(logic [5:0] word);
+    logic [INDEX_W-1:0] port;
+    port = INDEX_W'(word[5:3]);
+    unique case (word[2:0])
+      3'd0: return target(REG_COPY_RESV, port);
+      3'd1: return target(REG_COPY_HEADROOM, port);
+      3'd2: return target(REG_COPY_LOSSY, port);
+      3'd3: return target(REG_COPY_USED, port);
+      3'd4: return target(REG_COPY_LOSSY_USED, port);
+      3'd5: return target(REG_COPY_DROPS, port);
+      default: return target(REG_NONE, '0);
+    endcase
+  endfunction
+
   function automatic csr_target_t decode_port(logic [PORT_W-1:0] port, logic [3:0] word);
     logic [ENTRY_W-1:0] frames;
     logic [ENTRY_W-1:0] bytes;
@@ -235,7 +258,7 @@ package lub_csr_pkg;
       2'd0: return target(REG_PP_HEADROOM, pp);
       2'd1: return target(REG_PP_THRESH, pp);
       2'd2: return target(REG_PP_CELLS, pp);
-      default: return target(REG_NONE, '0);
+      default: return target(REG_PP_COPIES, pp);
     endcase
   endfunction
 
@@ -256,6 +279,8 @@ package lub_csr_pkg;
       return decode_partition(addr[7:0]);
     end else if (addr[15:8] == 8'h03) begin
       return target(REG_MC_GROUP, INDEX_W'(addr[7:2]));
+    end else if (addr[15:8] == 8'h04) begin
+      return decode_copies(addr[7:2]);
     end else if (addr >= PORT_BASE && port_offset < APB_ADDR_W'(64 * NUM_PORTS)) begin
       return decode_port(PORT_W'(port_offset[APB_ADDR_W-1:6]), addr[5:2]);
     end else if (addr >= QUEUE_BASE && queue_offset < APB_ADDR_W'(64 * NUM_QUEUES)) begin
@@ -277,7 +302,7 @@ package lub_csr_pkg;
       REG_RESV, REG_POOL_WATERMARK, REG_MC_GROUP, REG_PORT_CFG, REG_PORT_SHAPER_RATE,
       REG_PORT_SHAPER_BURST, REG_QUEUE_CFG, REG_QUEUE_QUANTUM, REG_QUEUE_SHAPER_RATE,
       REG_QUEUE_SHAPER_BURST, REG_QUEUE_MIN, REG_QUEUE_WATERMARK, REG_PP_HEADROOM, REG_PP_THRESH,
-      REG_HIST_BIN:
+      REG_COPY_RESV, REG_COPY_HEADROOM, REG_COPY_LOSSY, REG_COPY_DROPS, REG_HIST_BIN:
       return ACCESS_RW;
       default: return ACCESS_RO;
     endcase
@@ -290,7 +315,9 @@ package lub_csr_pkg;
 
   function automatic csr_feature_e feature(csr_reg_e reg_id);
     unique case (reg_id)
-      REG_MC_GROUP: return FEATURE_MCAST;
+      REG_MC_GROUP, REG_MC_CELLS, REG_COPY_RESV, REG_COPY_HEADROOM, REG_COPY_LOSSY, REG_COPY_USED,
+      REG_COPY_LOSSY_USED, REG_COPY_DROPS, REG_PP_COPIES:
+      return FEATURE_MCAST;
       REG_PORT_SHAPER_RATE, REG_PORT_SHAPER_BURST, REG_QUEUE_SHAPER_RATE, REG_QUEUE_SHAPER_BURST:
       return FEATURE_SHAPER;
       REG_HIST_BIN_WIDTH, REG_HIST_BIN: return FEATURE_HIST;

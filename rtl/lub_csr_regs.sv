@@ -76,6 +76,8 @@ module lub_csr_regs
     input  logic            [  NUM_QUEUES-1:0]                queue_min_pending_i,
     input  logic            [ NUM_RGROUPS-1:0]                resv_pending_i,
     input  logic            [   NUM_PORTS-1:0][NUM_PRIOS-1:0] xoff_i,
+    input  lub_cnt_t                                          mc_cells_i,
+    input  lub_copies_t                                       copy_status_i,
     input  logic                                              lossless_drop_i
 );
 
@@ -115,6 +117,7 @@ module lub_csr_regs
   lub_commit_req_t commit_req_q;
   lub_cnt_t [NUM_POOLS-1:0] pool_watermark_q;
   lub_cnt_t [NUM_QUEUES-1:0] queue_watermark_q;
+  logic [NUM_RU-1:0][31:0] copy_drops_q;
 
   logic stage_busy;
   logic checking;
@@ -162,7 +165,8 @@ module lub_csr_regs
                                               REG_QUEUE_SHAPER_BURST, REG_QUEUE_MIN,
                                               REG_PP_HEADROOM, REG_PP_THRESH, REG_POOL_SIZE,
                                               REG_HEADROOM_REGION, REG_RESV, REG_PORT_ENABLE,
-                                              REG_QUEUE_ENABLE, REG_MC_GROUP});
+                                              REG_QUEUE_ENABLE, REG_MC_GROUP, REG_COPY_RESV,
+                                              REG_COPY_HEADROOM, REG_COPY_LOSSY});
 
   // access sequence
   always_comb begin
@@ -275,6 +279,12 @@ module lub_csr_regs
   lub_cnt_t sel_queue_watermark;
   lub_cnt_t sel_pp_cells;
   lub_cnt_t sel_pp_headroom;
+  logic [COPY_W-1:0] sel_copy_used;
+  logic [COPY_W-1:0] sel_copy_headroom;
+  logic [COPY_W-1:0] sel_copy_lossy;
+  logic [31:0] sel_copy_drops;
+  logic [PP_COPY_W-1:0] sel_pp_copies;
+  logic [PP_COPY_W-1:0] sel_pp_copy_headroom;
 
   always_comb begin
     sel_cross_time = '0;
@@ -284,6 +294,26 @@ module lub_csr_regs
     sel_queue_watermark = '0;
     sel_pp_cells = '0;
     sel_pp_headroom = '0;
+    sel_copy_used = '0;
+    sel_copy_headroom = '0;
+    sel_copy_lossy = '0;
+    sel_copy_drops = '0;
+    sel_pp_copies = '0;
+    sel_pp_copy_headroom = '0;
+    for (int p = 0; p < int'(NUM_RU); p++) begin
+      if (target_q.index == INDEX_W'(p)) begin
+        sel_copy_used = copy_status_i.used[p];
+        sel_copy_headroom = copy_status_i.headroom[p];
+        sel_copy_lossy = copy_status_i.lossy[p];
+        sel_copy_drops = copy_drops_q[p];
+      end
+    end
+    for (int i = 0; i < int'(NUM_DL_PP); i++) begin
+      if (target_q.index == INDEX_W'(NUM_RU * NUM_PRIOS + i)) begin
+        sel_pp_copies = copy_status_i.pp_copies[i];
+        sel_pp_copy_headroom = copy_status_i.pp_headroom[i];
+      end
+    end
     for (int p = 0; p < int'(NUM_PORTS); p++) begin
       if (target_q.index == INDEX_W'(p)) begin
         sel_cross_time = cross_time_i[p];
@@ -354,6 +384,11 @@ module lub_csr_regs
       REG_QUEUE_FRAMES: local_word = 32'(sel_queue_frames);
       REG_QUEUE_WATERMARK: local_word = cells(sel_queue_watermark);
       REG_PP_CELLS: local_word = {1'b0, sel_pp_headroom, 1'b0, sel_pp_cells};
+      REG_MC_CELLS: local_word = cells(mc_cells_i);
+      REG_COPY_USED: local_word = {5'h0, sel_copy_headroom, 5'h0, sel_copy_used};
+      REG_COPY_LOSSY_USED: local_word = 32'(sel_copy_lossy);
+      REG_COPY_DROPS: local_word = sel_copy_drops;
+      REG_PP_COPIES: local_word = {2'b00, sel_pp_copy_headroom, 2'b00, sel_pp_copies};
       REG_COUNTER: local_word = latch_q;
       default: local_word = '0;
     endcase
@@ -479,6 +514,23 @@ module lub_csr_regs
         if ((do_write && target_q.reg_id == REG_QUEUE_WATERMARK && target_q.index == INDEX_W'(q))
             || queue_cells_i[q] > queue_watermark_q[q]) begin
           queue_watermark_q[q] <= queue_cells_i[q];
+        end
+      end
+    end
+  end
+
+  // refused copies, saturating; a refusal in the cycle of the clear counts after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_drops_q <= '0;
+    end else begin
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        logic clear;
+        clear = do_write && (target_q.reg_id == REG_COPY_DROPS) && (target_q.index == INDEX_W'(p));
+        if (clear) begin
+          copy_drops_q[p] <= 32'(copy_status_i.refused[p]);
+        end else if (copy_status_i.refused[p] && (copy_drops_q[p] != '1)) begin
+          copy_drops_q[p] <= copy_drops_q[p] + 32'd1;
         end
       end
     end

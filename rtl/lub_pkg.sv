@@ -53,6 +53,12 @@ package lub_pkg;
   localparam int unsigned ALPHA_W = 4;
   localparam int unsigned ALPHA_MAX = 9;
 
+  // multicast copies
+  localparam int unsigned COPY_DESCS = 1024;
+  localparam int unsigned COPY_W = 11;
+  localparam int unsigned PP_COPY_W = 14;
+  localparam int unsigned NUM_DL_PP = NUM_DU * NUM_PRIOS;
+
   // classification
   localparam int unsigned FLOW_ID_W = 16;
   localparam int unsigned FLOW_KEY_W = PORT_W + FLOW_ID_W;
@@ -208,6 +214,7 @@ package lub_pkg;
     lub_port_t in_port;
     logic [PRIO_W-1:0] cls;
     logic lossless;
+    logic mcast;
   } lub_acct_t;
 
   typedef struct packed {
@@ -224,7 +231,52 @@ package lub_pkg;
     lub_cls_res_t res;
     lub_charge_t charge;
     logic [NUM_RU-1:0] members;
+    logic [NUM_RU-1:0] copy_headroom;
   } lub_cell_ev_t;
+
+  // budget of one multicast copy, held from its first cell until its descriptor is freed
+  typedef struct packed {
+    logic headroom;
+    logic lossless;
+    lub_port_t in_port;
+    logic [PRIO_W-1:0] cls;
+  } lub_copy_t;
+
+  // copy budgets with room for one more copy on each RU port
+  typedef struct packed {
+    logic [NUM_RU-1:0] resv;
+    logic [NUM_RU-1:0] headroom;
+    logic [NUM_RU-1:0] lossy;
+  } lub_copy_room_t;
+
+  // copies of a frame taken at its first cell, returned by its drop, or refused
+  typedef struct packed {
+    logic take;
+    logic [NUM_RU-1:0] take_members;
+    logic [NUM_RU-1:0] take_headroom;
+    logic ret;
+    logic [NUM_RU-1:0] ret_members;
+    logic [NUM_RU-1:0] ret_headroom;
+    lub_copy_t chg;
+    logic [NUM_RU-1:0] refused;
+  } lub_copy_ev_t;
+
+  // copies held per RU port and lossless copies per DU port-priority
+  typedef struct packed {
+    logic [NUM_RU-1:0][COPY_W-1:0] used;
+    logic [NUM_RU-1:0][COPY_W-1:0] headroom;
+    logic [NUM_RU-1:0][COPY_W-1:0] lossy;
+    logic [NUM_DL_PP-1:0][PP_COPY_W-1:0] pp_copies;
+    logic [NUM_DL_PP-1:0][PP_COPY_W-1:0] pp_headroom;
+    logic [NUM_RU-1:0] refused;
+  } lub_copies_t;
+
+  // copy budgets of an RU port, plain registers
+  typedef struct packed {
+    logic [COPY_W-1:0] resv;
+    logic [COPY_W-1:0] headroom;
+    logic [COPY_W-1:0] lossy;
+  } lub_copy_cfg_t;
 
   // frame descriptor, indexed by the first cell
   typedef struct packed {
@@ -342,6 +394,14 @@ package lub_pkg;
     cfg.alpha = ALPHA_ONE;
     cfg.quantum = QUANTUM_W'(QUANTUM_RESET);
     cfg.shaper_burst = BURST_W'(BURST_RESET);
+    return cfg;
+  endfunction
+
+  function automatic lub_copy_cfg_t copy_cfg_reset();
+    lub_copy_cfg_t cfg;
+    cfg.resv = COPY_W'(COPY_DESCS);
+    cfg.headroom = '0;
+    cfg.lossy = COPY_W'(COPY_DESCS);
     return cfg;
   endfunction
 

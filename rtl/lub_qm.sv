@@ -66,7 +66,10 @@ module lub_qm
     output logic         [         NQ-1:0][15:0] enq_frames_o,
     output logic         [         NQ-1:0][15:0] deq_frames_o,
     output logic         [         NQ-1:0][15:0] queue_frames_o,
-    output lub_cnt_t                             cells_held_o
+    output lub_cnt_t                             cells_held_o,
+    // copy budgets returned as copy descriptors are freed
+    output logic         [     NUM_RU-1:0]       copy_rel_valid_o,
+    output lub_copy_t    [     NUM_RU-1:0]       copy_rel_o
 );
 
   // ingress ports of this direction
@@ -317,6 +320,7 @@ module lub_qm
   lub_queue_t                 out_dest_q;
   logic                       out_dest_valid_q;
   logic       [   NUM_RU-1:0] out_members_q;
+  logic       [   NUM_RU-1:0] out_headroom_q;
   logic       [   PRIO_W-1:0] out_cls_q;
 
   always_comb begin
@@ -353,6 +357,7 @@ module lub_qm
       out_dest_valid_q  <= mcast_end || (ev_i.res.dest.kind == DEST_UNICAST);
       out_match_q       <= hold_match;
       out_members_q     <= linked;
+      out_headroom_q    <= ev_i.copy_headroom & linked;
       out_cls_q         <= ev_i.res.dest.cls;
     end
   end
@@ -532,6 +537,15 @@ module lub_qm
   );
 
   // copy memories of the egress ports
+  lub_copy_t out_copy_chg;
+
+  always_comb begin
+    out_copy_chg          = '0;
+    out_copy_chg.lossless = out_frame_q.desc.acct.lossless;
+    out_copy_chg.in_port  = out_frame_q.desc.acct.in_port;
+    out_copy_chg.cls      = out_frame_q.desc.acct.cls;
+  end
+
   if (COPIES) begin : g_copies
     lub_qm_copies #(
         .NQ     (NQ),
@@ -544,6 +558,8 @@ module lub_qm
         .members_i     (out_members_q),
         .cls_i         (out_cls_q),
         .first_i       (out_frame_q.first),
+        .chg_i         (out_copy_chg),
+        .headroom_i    (out_headroom_q),
         .park_i        (park),
         .park_hold_i   (park_idx),
         .slot_avail_o  (slot_avail),
@@ -575,7 +591,9 @@ module lub_qm
         .disc_first_o  (disc_first),
         .disc_fetch_i  (disc_fetch),
         .disc_port_i   (disc_port),
-        .disc_idle_o   (disc_idle)
+        .disc_idle_o   (disc_idle),
+        .budget_valid_o(copy_rel_valid_o),
+        .budget_o      (copy_rel_o)
     );
   end else begin : g_no_copies
     // the copy outputs of the queues stay unread, since they are constant here
@@ -583,7 +601,8 @@ module lub_qm
     logic unused_copy;
     assign unused_copy = ^{copy_bypass, copy_take, copy_take_queue, copy_pop, copy_pop_slot,
         copy_splice_valid, copy_splice_slot, copy_splice_first, stamp, disc_fetch, disc_port,
-        park_idx, release_hold, release_idx, out_members_q, out_cls_q};
+        park_idx, release_hold, release_idx, out_members_q, out_headroom_q, out_cls_q,
+        out_copy_chg};
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign slot_avail = '0;
@@ -600,6 +619,8 @@ module lub_qm
     assign disc_ready = '0;
     assign disc_first = '0;
     assign disc_idle = 1'b1;
+    assign copy_rel_valid_o = '0;
+    assign copy_rel_o = '0;
   end
 
   // discard walker

@@ -11,49 +11,54 @@ module lub_qm_copies
     localparam int unsigned OUT_W   = $clog2(NUM_OUT),
     localparam int unsigned SLOT_W  = $clog2(SLOTS)
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // copies of the frame in the outcome stage, queued or parked
-    input  logic                                  copy_valid_i,
-    input  logic     [  NUM_OUT-1:0]              members_i,
-    input  logic     [   PRIO_W-1:0]              cls_i,
-    input  lub_ptr_t                              first_i,
-    input  logic                                  park_i,
-    input  logic     [   HOLD_W-1:0]              park_hold_i,
-    output logic     [  NUM_OUT-1:0]              slot_avail_o,
+    input  logic                                   copy_valid_i,
+    input  logic      [  NUM_OUT-1:0]              members_i,
+    input  logic      [   PRIO_W-1:0]              cls_i,
+    input  lub_ptr_t                               first_i,
+    input  lub_copy_t                              chg_i,
+    input  logic      [  NUM_OUT-1:0]              headroom_i,
+    input  logic                                   park_i,
+    input  logic      [   HOLD_W-1:0]              park_hold_i,
+    output logic      [  NUM_OUT-1:0]              slot_avail_o,
     // hold release, and holds with parked copies
-    input  logic                                  release_i,
-    input  logic     [   HOLD_W-1:0]              release_hold_i,
-    output logic     [NUM_HOLDS-1:0]              side_used_o,
+    input  logic                                   release_i,
+    input  logic      [   HOLD_W-1:0]              release_hold_i,
+    output logic      [NUM_HOLDS-1:0]              side_used_o,
     // copy lists towards the queue heads
-    input  logic     [       NQ-1:0][STAMP_W-1:0] stamp_i,
-    output logic     [       NQ-1:0]              avail_o,
-    output logic     [       NQ-1:0]              known_o,
-    output logic     [       NQ-1:0][ SLOT_W-1:0] next_slot_o,
-    output lub_ptr_t [       NQ-1:0]              next_first_o,
-    output logic     [       NQ-1:0][STAMP_W-1:0] next_stamp_o,
-    output logic     [       NQ-1:0]              enq_o,
-    output lub_cnt_t [       NQ-1:0]              enq_frames_o,
-    output logic                                  enq_single_o,
-    output logic     [       NQ-1:0][ SLOT_W-1:0] enq_slot_o,
-    input  logic     [       NQ-1:0]              bypass_i,
-    input  logic                                  take_i,
-    input  logic     [     LQ_W-1:0]              take_queue_i,
-    input  logic                                  pop_i,
-    input  logic     [     LQ_W-1:0]              pop_queue_i,
-    input  logic     [   SLOT_W-1:0]              pop_slot_i,
+    input  logic      [       NQ-1:0][STAMP_W-1:0] stamp_i,
+    output logic      [       NQ-1:0]              avail_o,
+    output logic      [       NQ-1:0]              known_o,
+    output logic      [       NQ-1:0][ SLOT_W-1:0] next_slot_o,
+    output lub_ptr_t  [       NQ-1:0]              next_first_o,
+    output logic      [       NQ-1:0][STAMP_W-1:0] next_stamp_o,
+    output logic      [       NQ-1:0]              enq_o,
+    output lub_cnt_t  [       NQ-1:0]              enq_frames_o,
+    output logic                                   enq_single_o,
+    output logic      [       NQ-1:0][ SLOT_W-1:0] enq_slot_o,
+    input  logic      [       NQ-1:0]              bypass_i,
+    input  logic                                   take_i,
+    input  logic      [     LQ_W-1:0]              take_queue_i,
+    input  logic                                   pop_i,
+    input  logic      [     LQ_W-1:0]              pop_queue_i,
+    input  logic      [   SLOT_W-1:0]              pop_slot_i,
     // flush, the oldest copy of the queue and all behind it onto the port's discard list
-    input  logic                                  flush_i,
-    input  logic     [     LQ_W-1:0]              flush_queue_i,
-    input  logic                                  splice_valid_i,
-    input  logic     [   SLOT_W-1:0]              splice_slot_i,
-    input  lub_ptr_t                              splice_first_i,
+    input  logic                                   flush_i,
+    input  logic      [     LQ_W-1:0]              flush_queue_i,
+    input  logic                                   splice_valid_i,
+    input  logic      [   SLOT_W-1:0]              splice_slot_i,
+    input  lub_ptr_t                               splice_first_i,
     // discard lists towards the walker
-    output logic     [  NUM_OUT-1:0]              disc_ready_o,
-    output lub_ptr_t [  NUM_OUT-1:0]              disc_first_o,
-    input  logic                                  disc_fetch_i,
-    input  logic     [    OUT_W-1:0]              disc_port_i,
-    output logic                                  disc_idle_o
+    output logic      [  NUM_OUT-1:0]              disc_ready_o,
+    output lub_ptr_t  [  NUM_OUT-1:0]              disc_first_o,
+    input  logic                                   disc_fetch_i,
+    input  logic      [    OUT_W-1:0]              disc_port_i,
+    output logic                                   disc_idle_o,
+    // copy budgets returned as descriptors are freed
+    output logic      [  NUM_OUT-1:0]              budget_valid_o,
+    output lub_copy_t [  NUM_OUT-1:0]              budget_o
 );
 
   localparam int unsigned COUNT_W = SLOT_W + 1;
@@ -337,7 +342,41 @@ module lub_qm_copies
     end
   end
 
+  // budget of each copy by descriptor, read back when the descriptor is freed
+  logic [NUM_OUT-1:0] budget_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_rd_q <= '0;
+    end else begin
+      budget_rd_q <= slot_put;
+    end
+  end
+
+  assign budget_valid_o = budget_rd_q;
+
   for (genvar p = 0; p < int'(NUM_OUT); p++) begin : g_port
+    lub_copy_t budget_new;
+
+    always_comb begin
+      budget_new = chg_i;
+      budget_new.headroom = headroom_i[p];
+    end
+
+    lub_ram_1r1w #(
+        .DEPTH(SLOTS),
+        .WIDTH($bits(lub_copy_t))
+    ) u_budgets (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (slot_take[p]),
+        .wr_addr_i(slot_new[p]),
+        .wr_data_i(budget_new),
+        .rd_en_i  (slot_put[p]),
+        .rd_addr_i(slot_put_slot[p]),
+        .rd_data_o(budget_o[p])
+    );
+
     lub_ram_1r1w #(
         .DEPTH(SLOTS),
         .WIDTH($bits(copy_t))
@@ -441,6 +480,8 @@ module lub_qm_copies
   `LUB_ASSERT(FetchOfReady, disc_fetch_i |-> disc_ready_o[disc_port_i])
   `LUB_ASSERT(PopOfCopy, pop_i |-> (count_q[pop_queue_i] != '0))
   `LUB_ASSERT(CopiesHaveMembers, copy_valid_i |-> (members_i != '0))
+  `LUB_ASSERT(CopiesOfDownlink, copy_valid_i |-> port_is_du(chg_i.in_port))
+  `LUB_ASSERT(HeadroomOfMembers, copy_valid_i |-> (headroom_i & ~members_i) == '0)
   `LUB_ASSERT(BypassOfOne, (bypass_i & ~adding) == '0 && (bypass_i == '0 || copy_enq))
   `LUB_ASSERT(SpliceWithFlush, splice_valid_i |-> flush_i)
   `LUB_ASSERT(FlushedCopiesExist, flush_i && splice_valid_i |-> (count_q[flush_queue_i] != '0))

@@ -173,6 +173,13 @@ module lub_top
   lub_cnt_t                                           charged_cells;
   logic                                               lossless_drop;
 
+  // multicast copy budgets
+  lub_copy_cfg_t   [     NUM_RU-1:0]                  copy_cfg;
+  logic            [     NUM_RU-1:0]                  copy_rel_valid;
+  lub_copy_t       [     NUM_RU-1:0]                  copy_rel;
+  lub_cnt_t                                           mc_cells;
+  lub_copies_t                                        copy_status;
+
   // queues and egress, per direction
   logic            [   NUM_DIRS-1:0]                  qm_init_done;
   logic            [      UL_NQ-1:0]                  ul_head_valid;
@@ -408,6 +415,9 @@ module lub_top
       .port_enable_i      (port_enable),
       .queue_enable_i     (queue_enable),
       .mc_groups_i        (mc_groups),
+      .copy_cfg_i         (copy_cfg),
+      .copy_rel_valid_i   (copy_rel_valid),
+      .copy_rel_i         (copy_rel),
       .part_target_i      (part_target),
       .part_load_i        (part_load),
       .part_pending_o     (part_pending),
@@ -420,6 +430,8 @@ module lub_top
       .pp_cells_o         (pp_cells),
       .pp_headroom_o      (pp_headroom),
       .charged_cells_o    (charged_cells),
+      .mc_cells_o         (mc_cells),
+      .copy_status_o      (copy_status),
       .lossless_drop_o    (lossless_drop)
   );
 
@@ -502,7 +514,12 @@ module lub_top
       .enq_frames_o      (enq_frames[NUM_QUEUES-1:NUM_DL_QUEUES]),
       .deq_frames_o      (deq_frames[NUM_QUEUES-1:NUM_DL_QUEUES]),
       .queue_frames_o    (queue_frames[NUM_QUEUES-1:NUM_DL_QUEUES]),
-      .cells_held_o      (cells_held[DIR_UL])
+      .cells_held_o      (cells_held[DIR_UL]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the uplink has no copies
+      .copy_rel_valid_o  (),
+      .copy_rel_o        ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // downlink queues, egress on the radio-unit ports
@@ -550,7 +567,9 @@ module lub_top
       .enq_frames_o      (enq_frames[NUM_DL_QUEUES-1:0]),
       .deq_frames_o      (deq_frames[NUM_DL_QUEUES-1:0]),
       .queue_frames_o    (queue_frames[NUM_DL_QUEUES-1:0]),
-      .cells_held_o      (cells_held[DIR_DL])
+      .cells_held_o      (cells_held[DIR_DL]),
+      .copy_rel_valid_o  (copy_rel_valid),
+      .copy_rel_o        (copy_rel)
   );
 
   // schedulers, one per egress port
@@ -778,6 +797,7 @@ module lub_top
       .port_enable_shadow_o (port_enable_shadow),
       .queue_enable_shadow_o(queue_enable_shadow),
       .mc_groups_shadow_o   (mc_groups_shadow),
+      .copy_cfg_o           (copy_cfg),
       .stage_valid_o        (stage_valid),
       .stage_req_o          (stage_req),
       .stage_busy_i         (stage_busy),
@@ -809,6 +829,8 @@ module lub_top
       .queue_min_pending_i  (queue_min_pending),
       .resv_pending_i       (resv_pending),
       .xoff_i               (xoff),
+      .mc_cells_i           (mc_cells),
+      .copy_status_i        (copy_status),
       .rx_eof_i             (rx_eof),
       .rx_status_i          (rx_eof_status),
       .rx_len_i             (rx_eof_len),

@@ -22,6 +22,7 @@
 #define LUB_FREE_CELLS 0x0010u
 #define LUB_CHARGED_CELLS 0x0014u
 #define LUB_CYCLE 0x0018u
+#define LUB_MC_CELLS 0x001Cu
 #define LUB_IRQ_STATUS 0x0020u
 #define LUB_IRQ_ENABLE 0x0024u
 #define LUB_FLOW_ETHERTYPE 0x0030u
@@ -152,6 +153,22 @@
 #define LUB_MC_GROUP(g) (0x0300u + 4u * (g))
 #define LUB_MC_GROUP_MEMBERS_MASK 0x000000FFu
 
+/* multicast copy budgets, RU port p */
+#define LUB_NUM_COPY_DESCS 1024u
+#define LUB_COPY_BASE(p) (0x0400u + 0x20u * (p))
+#define LUB_COPY_RESV(p) (LUB_COPY_BASE(p) + 0x00u)
+#define LUB_COPY_HEADROOM(p) (LUB_COPY_BASE(p) + 0x04u)
+#define LUB_COPY_LOSSY(p) (LUB_COPY_BASE(p) + 0x08u)
+#define LUB_COPY_USED(p) (LUB_COPY_BASE(p) + 0x0Cu)
+#define LUB_COPY_LOSSY_USED(p) (LUB_COPY_BASE(p) + 0x10u)
+#define LUB_COPY_DROPS(p) (LUB_COPY_BASE(p) + 0x14u)
+
+#define LUB_COPY_COUNT_MASK 0x000007FFu
+#define LUB_COPY_USED_HELD_SHIFT 0u
+#define LUB_COPY_USED_HELD_MASK 0x000007FFu
+#define LUB_COPY_USED_HEADROOM_SHIFT 16u
+#define LUB_COPY_USED_HEADROOM_MASK 0x07FF0000u
+
 /* port registers */
 #define LUB_PORT_BASE(p) (0x1000u + 0x40u * (p))
 #define LUB_PORT_CFG(p) (LUB_PORT_BASE(p) + 0x00u)
@@ -202,6 +219,7 @@
 #define LUB_PP_HEADROOM(i) (LUB_PP_BASE(i) + 0x0u)
 #define LUB_PP_THRESH(i) (LUB_PP_BASE(i) + 0x4u)
 #define LUB_PP_CELLS(i) (LUB_PP_BASE(i) + 0x8u)
+#define LUB_PP_COPIES(i) (LUB_PP_BASE(i) + 0xCu)
 
 #define LUB_PP_THRESH_XOFF_SHIFT 0u
 #define LUB_PP_THRESH_XOFF_MASK 0x00007FFFu
@@ -211,6 +229,10 @@
 #define LUB_PP_CELLS_LOSSLESS_MASK 0x00007FFFu
 #define LUB_PP_CELLS_HEADROOM_SHIFT 16u
 #define LUB_PP_CELLS_HEADROOM_MASK 0x7FFF0000u
+#define LUB_PP_COPIES_LOSSLESS_SHIFT 0u
+#define LUB_PP_COPIES_LOSSLESS_MASK 0x00003FFFu
+#define LUB_PP_COPIES_HEADROOM_SHIFT 16u
+#define LUB_PP_COPIES_HEADROOM_MASK 0x3FFF0000u
 
 /* residence-time histogram */
 #define LUB_HIST_BIN(c, b) (0x5000u + 0x40u * (c) + 4u * (b))

@@ -480,10 +480,10 @@ class lub_test_apb_access extends lub_test_more;
 
     // unmapped addresses, read and written
     unmapped = '{
-        16'h001C, 16'h0028, 16'h002C, 16'h003C, 16'h0040, 16'h00FC, 16'h0130, 16'h013C,
+        16'h0048, 16'h0028, 16'h002C, 16'h003C, 16'h0040, 16'h00FC, 16'h0130, 16'h013C,
         16'h0168, 16'h01FC, 16'h0214, 16'h023C, 16'h029C, 16'h02AC, 16'h02BC, 16'h02D0,
-        16'h02FC, 16'h0400, 16'h0FFC, 16'h1280, 16'h1FFC, 16'h3400, 16'h3FFC, 16'h400C,
-        16'h44FC, 16'h4500, 16'h4FFC, 16'h5200, 16'h8000, 16'hFFFC
+        16'h02FC, 16'h0418, 16'h0FFC, 16'h1280, 16'h1FFC, 16'h3400, 16'h3FFC, 16'h04FC,
+        16'h0500, 16'h4500, 16'h4FFC, 16'h5200, 16'h8000, 16'hFFFC
     };
     foreach (unmapped[i]) begin
       expect_error(1'b0, unmapped[i], "unmapped");

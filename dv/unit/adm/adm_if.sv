@@ -40,5 +40,10 @@ interface adm_if
   lub_cnt_t       [     NUM_PP-1:0]                pp_headroom;
   lub_cnt_t                                        charged_cells;
   logic                                            lossless_drop;
+  lub_copy_cfg_t  [     NUM_RU-1:0]                copy_cfg;
+  logic           [     NUM_RU-1:0]                copy_rel_valid;
+  lub_copy_t      [     NUM_RU-1:0]                copy_rel;
+  lub_cnt_t                                        mc_cells;
+  lub_copies_t                                     copy_status;
 
 endinterface

@@ -60,6 +60,9 @@ package adm_tb_pkg;
     logic [NUM_RU-1:0] mc_groups[2][NUM_MC_GROUPS];
     int xoff_level[NUM_PP];
     int xon_level[NUM_PP];
+    int copy_resv[NUM_RU];
+    int copy_headroom[NUM_RU];
+    int copy_lossy[NUM_RU];
 
     // partition targets
     int queue_min[NUM_QUEUES];
@@ -82,7 +85,19 @@ package adm_tb_pkg;
     int pp_headroom[NUM_PP];
     int headroom_used;
     int charged;
+    int mc_cells;
+    bit cell_xoff[NUM_PP];
+    bit copy_xoff[NUM_PP];
     bit xoff[NUM_PP];
+
+    // copies per RU port and lossless copies per DU port-priority
+    int copy_resv_used[NUM_RU];
+    int copy_headroom_used[NUM_RU];
+    int copy_lossy_used[NUM_RU];
+    int pp_copies[NUM_PP];
+    int pp_copy_headroom[NUM_PP];
+    int copy_refused[NUM_RU];
+    int copy_refusal_events;
 
     // frame state per ingress port
     lub_acct_t frame_acct[NUM_PORTS];
@@ -90,6 +105,9 @@ package adm_tb_pkg;
     lub_drop_e frame_drop[NUM_PORTS];
     bit out_of_budget[NUM_PORTS];
     int frame_written[NUM_PORTS];
+    logic [NUM_RU-1:0] frame_copies[NUM_PORTS];
+    logic [NUM_RU-1:0] frame_copy_headroom[NUM_PORTS];
+    bit frame_copies_taken[NUM_PORTS];
 
     // outcomes seen
     int budget_drops;
@@ -100,6 +118,66 @@ package adm_tb_pkg;
       lub_partition_t part;
       part = partition_reset();
       load(part);
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        copy_resv[p] = int'(COPY_DESCS);
+        copy_headroom[p] = 0;
+        copy_lossy[p] = int'(COPY_DESCS);
+      end
+    endfunction
+
+    function int copies_used(int p);
+      return copy_resv_used[p] + copy_headroom_used[p] + copy_lossy_used[p];
+    endfunction
+
+    // copy decisions of one member, in the order of the specification
+    function void decide_copy(int p, bit lossless, output bit accept, output bit headroom);
+      accept   = 0;
+      headroom = 0;
+      if (copies_used(p) >= int'(COPY_DESCS)) return;
+      if (lossless) begin
+        if (copy_resv_used[p] < copy_resv[p]) begin
+          accept = 1;
+        end else if (copy_headroom_used[p] < copy_headroom[p]) begin
+          accept   = 1;
+          headroom = 1;
+        end
+      end else begin
+        accept = copy_lossy_used[p] < copy_lossy[p];
+      end
+    endfunction
+
+    function void count_copy(int p, lub_copy_t chg, int step);
+      int pp;
+      pp = int'(chg.in_port) * NUM_PRIOS + int'(chg.cls);
+      if (chg.headroom) begin
+        copy_headroom_used[p] += step;
+        pp_copy_headroom[pp] += step;
+      end else if (chg.lossless) begin
+        copy_resv_used[p] += step;
+      end else begin
+        copy_lossy_used[p] += step;
+      end
+      if (chg.lossless) begin
+        pp_copies[pp] += step;
+      end
+      update_xoff();
+    endfunction
+
+    function lub_copy_t copy_charge(int port, int p);
+      lub_copy_t chg;
+      chg.headroom = frame_copy_headroom[port][p];
+      chg.lossless = frame_acct[port].lossless;
+      chg.in_port = frame_acct[port].in_port;
+      chg.cls = frame_acct[port].cls;
+      return chg;
+    endfunction
+
+    function void frame_copies_count(int port, int step);
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        if (frame_copies[port][p]) begin
+          count_copy(p, copy_charge(port, p), step);
+        end
+      end
     endfunction
 
     function void load(lub_partition_t part);
@@ -165,7 +243,11 @@ package adm_tb_pkg;
       int pp;
       q  = int'(charge.acct.queue);
       pp = int'(charge.acct.in_port) * NUM_PRIOS + int'(charge.acct.cls);
-      queue_cells[q] += step;
+      if (charge.acct.mcast) begin
+        mc_cells += step;
+      end else begin
+        queue_cells[q] += step;
+      end
       charged += step;
       unique case (charge.budget)
         BUDGET_QMIN: begin
@@ -233,12 +315,22 @@ package adm_tb_pkg;
         raise = (pp_headroom[pp] > 0) || (lossless[cls] && (pp_cells[pp] >= xoff_level[pp]));
         clear = (pp_headroom[pp] == 0) && (!lossless[cls] || (pp_cells[pp] < xon_level[pp]));
         if (!port_enable[epoch_bank][port]) begin
-          xoff[pp] = 0;
-        end else if (xoff[pp]) begin
-          xoff[pp] = !clear;
+          cell_xoff[pp] = 0;
+        end else if (cell_xoff[pp]) begin
+          cell_xoff[pp] = !clear;
         end else begin
-          xoff[pp] = raise;
+          cell_xoff[pp] = raise;
         end
+        raise = pp_copy_headroom[pp] > 0;
+        clear = (pp_copy_headroom[pp] == 0) && (pp_copies[pp] < xon_level[pp]);
+        if (!port_enable[epoch_bank][port]) begin
+          copy_xoff[pp] = 0;
+        end else if (copy_xoff[pp]) begin
+          copy_xoff[pp] = !clear;
+        end else begin
+          copy_xoff[pp] = raise;
+        end
+        xoff[pp] = cell_xoff[pp] || copy_xoff[pp];
       end
     endfunction
 
@@ -298,7 +390,11 @@ package adm_tb_pkg;
       frame_acct[port].in_port = item.hdr.port;
       frame_acct[port].cls = res.dest.cls;
       frame_acct[port].lossless = lossless[cls];
+      frame_acct[port].mcast = (dir == int'(DIR_DL)) && (res.dest.kind == DEST_MCAST);
       frame_members[port] = members;
+      frame_copies[port] = '0;
+      frame_copy_headroom[port] = '0;
+      frame_copies_taken[port] = 0;
       frame_drop[port] = drop;
       out_of_budget[port] = 0;
       frame_written[port] = 0;
@@ -317,6 +413,36 @@ package adm_tb_pkg;
       end
       bad = item.hdr.last && (item.hdr.status != RX_OK);
       budget = BUDGET_NONE;
+
+      // copies first, one member at a time
+      if (item.hdr.first && frame_drop[port] == DROP_NONE && !bad && frame_members[port] != '0) begin
+        logic [NUM_RU-1:0] refused;
+        refused = '0;
+        for (int p = 0; p < int'(NUM_RU); p++) begin
+          bit accept;
+          bit headroom;
+          if (frame_members[port][p]) begin
+            decide_copy(p, frame_acct[port].lossless, accept, headroom);
+            frame_copies[port][p] = accept;
+            frame_copy_headroom[port][p] = headroom;
+            refused[p] = !accept;
+            if (!accept) begin
+              copy_refused[p]++;
+            end
+          end
+        end
+        if (refused != '0 && frame_acct[port].lossless) begin
+          copy_refusal_events++;
+        end
+        if (frame_copies[port] == '0) begin
+          out_of_budget[port] = 1;
+          budget_drops++;
+          if (frame_acct[port].lossless) begin
+            lossless_drops++;
+          end
+        end
+      end
+
       if (frame_drop[port] == DROP_NONE && !out_of_budget[port] && !bad) begin
         budget = choose(frame_acct[port]);
         if (budget == BUDGET_NONE) begin
@@ -341,10 +467,20 @@ package adm_tb_pkg;
       if (budget != BUDGET_NONE) begin
         exp.ev.charge.budget = budget;
         exp.ev.charge.acct = frame_acct[port];
-        exp.ev.members = frame_members[port];
+        exp.ev.members = frame_copies[port];
+        exp.ev.copy_headroom = frame_copy_headroom[port];
+        if (item.hdr.first && frame_copies[port] != '0) begin
+          frame_copies_taken[port] = 1;
+          frame_copies_count(port, 1);
+        end
         frame_written[port]++;
         count(exp.ev.charge, 1);
       end else begin
+        // copies taken at the first cell come back with the drop
+        if (frame_copies_taken[port]) begin
+          frame_copies_taken[port] = 0;
+          frame_copies_count(port, -1);
+        end
         exp.ev.abort = 1'b1;
         if (frame_drop[port] != DROP_NONE) begin
           exp.ev.drop = frame_drop[port];
@@ -366,6 +502,11 @@ package adm_tb_pkg;
     adm_expect expected[NUM_DIRS][$];
     lub_charge_t outstanding[$];
     lub_charge_t releasing[$];
+    // copies of frames still arriving, copies held, and copies being returned, per RU port
+    lub_copy_t arriving_copies[NUM_PORTS][NUM_RU][$];
+    lub_copy_t held_copies[NUM_RU][$];
+    lub_copy_t copy_releasing[NUM_RU][$];
+    int refused_seen[NUM_RU];
     lub_cell_t shown_cell[NUM_DIRS];
     lub_cls_res_t shown_res[NUM_DIRS];
     bit shown[NUM_DIRS];
@@ -408,6 +549,9 @@ package adm_tb_pkg;
         shown[d] = 0;
         next_ptr[d] = lub_ptr_t'(d * 8192);
       end
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        refused_seen[p] = 0;
+      end
     endfunction
 
     function void fail(string text);
@@ -448,6 +592,11 @@ package adm_tb_pkg;
       for (int p = 0; p < int'(NUM_PP); p++) begin
         vif.pp_cfg[p].xoff = CNT_W'(model.xoff_level[p]);
         vif.pp_cfg[p].xon  = CNT_W'(model.xon_level[p]);
+      end
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        vif.copy_cfg[p].resv = COPY_W'(model.copy_resv[p]);
+        vif.copy_cfg[p].headroom = COPY_W'(model.copy_headroom[p]);
+        vif.copy_cfg[p].lossy = COPY_W'(model.copy_lossy[p]);
       end
       for (int b = 0; b < 2; b++) begin
         for (int p = 0; p < int'(NUM_PORTS); p++) begin
@@ -507,6 +656,15 @@ package adm_tb_pkg;
           model.release_charge(vif.rel_charge[r]);
         end
       end
+      vif.copy_rel_valid = '0;
+      vif.copy_rel = '0;
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        if (copy_releasing[p].size() > 0 && $urandom_range(2) != 0) begin
+          vif.copy_rel_valid[p] = 1'b1;
+          vif.copy_rel[p] = copy_releasing[p].pop_front();
+          model.count_copy(p, vif.copy_rel[p], -1);
+        end
+      end
       vif.part_load = load_now;
       if (load_now) begin
         vif.part_target = load_part;
@@ -541,8 +699,31 @@ package adm_tb_pkg;
         if (vif.wr_valid[dir] || vif.alloc_take[dir]) begin
           fail($sformatf("direction %0d: aborted cell written", dir));
         end
+        for (int p = 0; p < int'(NUM_RU); p++) begin
+          arriving_copies[ev.hdr.port][p].delete();
+        end
       end else begin
-        if (ev.charge !== exp.ev.charge || ev.members !== exp.ev.members) begin
+        if (ev.hdr.first) begin
+          for (int p = 0; p < int'(NUM_RU); p++) begin
+            if (ev.members[p]) begin
+              lub_copy_t chg;
+              chg.headroom = ev.copy_headroom[p];
+              chg.lossless = ev.charge.acct.lossless;
+              chg.in_port = ev.charge.acct.in_port;
+              chg.cls = ev.charge.acct.cls;
+              arriving_copies[ev.hdr.port][p].push_back(chg);
+            end
+          end
+        end
+        if (ev.hdr.last) begin
+          for (int p = 0; p < int'(NUM_RU); p++) begin
+            while (arriving_copies[ev.hdr.port][p].size() > 0) begin
+              held_copies[p].push_back(arriving_copies[ev.hdr.port][p].pop_front());
+            end
+          end
+        end
+        if (ev.charge !== exp.ev.charge || ev.members !== exp.ev.members ||
+            ev.copy_headroom !== exp.ev.copy_headroom) begin
           fail($sformatf(
                "direction %0d port %0d: charge %0d queue %0d, expected %0d queue %0d",
                dir,
@@ -587,6 +768,9 @@ package adm_tb_pkg;
       if (vif.lossless_drop) begin
         lossless_pulses++;
       end
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        refused_seen[p] += int'(vif.copy_status.refused[p]);
+      end
     endfunction
 
     task step();
@@ -609,6 +793,11 @@ package adm_tb_pkg;
       end
       for (int d = 0; d < int'(NUM_DIRS); d++) begin
         if (shown[d] || expected[d].size() > 0) begin
+          return 1;
+        end
+      end
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        if (copy_releasing[p].size() > 0) begin
           return 1;
         end
       end
@@ -665,6 +854,25 @@ package adm_tb_pkg;
 
     task release_all();
       release_where(-1, -1, BUDGET_NONE, outstanding.size());
+      release_copies(-1, 0, NUM_CELLS);
+    endtask
+
+    // hand back held copies of one port, or of all ports, those in headroom first when asked
+    task release_copies(int port, bit headroom_first, int count);
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        int picked;
+        if (port >= 0 && p != port) continue;
+        picked = 0;
+        held_copies[p].shuffle();
+        if (headroom_first) begin
+          held_copies[p].rsort(c) with (c.headroom);
+        end
+        while (held_copies[p].size() > 0 && picked < count) begin
+          copy_releasing[p].push_back(held_copies[p].pop_front());
+          picked++;
+        end
+      end
+      settle("copy release");
     endtask
 
     function void report();
@@ -727,6 +935,66 @@ package adm_tb_pkg;
                model.xoff[p]
                ));
         end
+      end
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        if (int'(vif.copy_status.used[p]) != model.copies_used(
+                p
+            ) || int'(vif.copy_status.headroom[p]) != model.copy_headroom_used[p] ||
+                int'(vif.copy_status.lossy[p]) != model.copy_lossy_used[p]) begin
+          fail($sformatf(
+               "%s: RU port %0d holds %0d copies, %0d in headroom, %0d lossy, expected %0d/%0d/%0d",
+               phase,
+               p,
+               vif.copy_status.used[p],
+               vif.copy_status.headroom[p],
+               vif.copy_status.lossy[p],
+               model.copies_used(
+                   p
+               ),
+               model.copy_headroom_used[p],
+               model.copy_lossy_used[p]
+               ));
+        end
+        if (refused_seen[p] != model.copy_refused[p]) begin
+          fail($sformatf(
+               "%s: RU port %0d refused %0d copies, expected %0d",
+               phase,
+               p,
+               refused_seen[p],
+               model.copy_refused[p]
+               ));
+        end
+        if (model.copies_used(p) != held_copies[p].size()) begin
+          fail($sformatf(
+               "%s: RU port %0d: %0d copies reported, model holds %0d",
+               phase,
+               p,
+               held_copies[p].size(),
+               model.copies_used(
+                   p
+               )
+               ));
+        end
+      end
+      for (int i = 0; i < int'(NUM_DL_PP); i++) begin
+        int pp;
+        pp = int'(NUM_RU * NUM_PRIOS) + i;
+        if (int'(vif.copy_status.pp_copies[i]) != model.pp_copies[pp] ||
+            int'(vif.copy_status.pp_headroom[i]) != model.pp_copy_headroom[pp]) begin
+          fail($sformatf(
+               "%s: port-priority %0d holds %0d/%0d copies, expected %0d/%0d",
+               phase,
+               pp,
+               vif.copy_status.pp_copies[i],
+               vif.copy_status.pp_headroom[i],
+               model.pp_copies[pp],
+               model.pp_copy_headroom[pp]
+               ));
+        end
+      end
+      if (int'(vif.mc_cells) != model.mc_cells) begin
+        fail($sformatf("%s: %0d multicast cells, expected %0d", phase, vif.mc_cells, model.mc_cells
+             ));
       end
       if (int'(vif.headroom_used) != model.headroom_used) begin
         fail($sformatf(

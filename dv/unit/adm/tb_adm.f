@@ -3,6 +3,7 @@
 ../../../rtl/common/lub_fifo.sv
 ../../../rtl/lub_adm_count.sv
 ../../../rtl/lub_adm_carve.sv
+../../../rtl/lub_adm_copies.sv
 ../../../rtl/lub_adm_xoff.sv
 ../../../rtl/lub_adm_pipe.sv
 ../../../rtl/lub_adm.sv

@@ -35,6 +35,9 @@ module tb_adm;
       .port_enable_i      (vif.port_enable),
       .queue_enable_i     (vif.queue_enable),
       .mc_groups_i        (vif.mc_groups),
+      .copy_cfg_i         (vif.copy_cfg),
+      .copy_rel_valid_i   (vif.copy_rel_valid),
+      .copy_rel_i         (vif.copy_rel),
       .part_target_i      (vif.part_target),
       .part_load_i        (vif.part_load),
       .part_pending_o     (vif.part_pending),
@@ -47,6 +50,8 @@ module tb_adm;
       .pp_cells_o         (vif.pp_cells),
       .pp_headroom_o      (vif.pp_headroom),
       .charged_cells_o    (vif.charged_cells),
+      .mc_cells_o         (vif.mc_cells),
+      .copy_status_o      (vif.copy_status),
       .lossless_drop_o    (vif.lossless_drop)
   );
 
@@ -299,6 +304,91 @@ module tb_adm;
     env.check_status("pool usage release");
   endtask
 
+  // copy reservation, copy headroom with its XOFF hysteresis, lossy threshold, refusals,
+  // copies returned by a frame dropped after its first cell, and the 1,024 descriptors of a port
+  task automatic copy_budgets();
+    lub_dest_t lossless_dest;
+    lub_dest_t lossy_dest;
+    int pulses_before;
+    int events_before;
+    int drops_before;
+    for (int b = 0; b < 2; b++) begin
+      env.model.mc_groups[b][4] = 8'b0000_0110;
+      env.model.mc_groups[b][5] = 8'b0100_0000;
+      env.model.mc_groups[b][6] = 8'b0000_0010;
+    end
+    env.model.copy_resv[1] = 3;
+    env.model.copy_headroom[1] = 2;
+    env.model.copy_lossy[1] = 2;
+    env.model.copy_resv[2] = 1;
+    env.model.copy_headroom[2] = 0;
+    env.model.copy_lossy[2] = 5;
+    env.model.xoff_level[79] = 1000;
+    env.model.xon_level[79] = 3;
+    env.configure();
+    env.steps(2);
+
+    // lossless copies: reservation, then headroom, then refused; the last frame has no copy
+    lossless_dest = env.dest(DEST_MCAST, 4, 7, 1);
+    pulses_before = env.lossless_pulses;
+    events_before = env.model.copy_refusal_events;
+    drops_before  = env.model.lossless_drops;
+    repeat (6) env.add(9, 1, lossless_dest);
+    env.settle("lossless copies");
+    env.check_status("lossless copies");
+    if (env.model.copies_used(
+            1
+        ) != 5 || env.model.copy_headroom_used[1] != 2 || env.model.copies_used(
+            2
+        ) != 1 || env.model.copy_refused[2] != 5 || env.model.lossless_drops != drops_before + 1 ||
+            !env.model.copy_xoff[79]) begin
+      env.fail("lossless copies: budgets not reached as planned");
+    end
+    if (env.lossless_pulses - pulses_before !=
+        env.model.copy_refusal_events - events_before + env.model.lossless_drops - drops_before) begin
+      env.fail($sformatf(
+               "lossless copies: %0d lossless drop pulses", env.lossless_pulses - pulses_before));
+    end
+
+    // headroom back with four lossless copies still held, then below the XON threshold
+    env.release_copies(1, 1'b1, 2);
+    env.check_status("copy headroom returned");
+    if (!env.model.copy_xoff[79]) begin
+      env.fail("copy headroom returned: copy state cleared above the XON threshold");
+    end
+    env.release_copies(-1, 1'b0, 1);
+    env.check_status("copies below xon");
+    if (env.model.copy_xoff[79]) begin
+      env.fail("copies below xon: copy state still set");
+    end
+
+    // lossy copies to the threshold, and copies returned by a bad frame
+    lossy_dest = env.dest(DEST_MCAST, 6, 0);
+    repeat (3) env.add(8, 1, lossy_dest);
+    env.add(8, 3, env.dest(DEST_MCAST, 4, 0), 0, RX_RUNT);
+    env.settle("lossy copies");
+    env.check_status("lossy copies");
+    if (env.model.copy_lossy_used[1] != 2 || env.model.copy_refused[1] < 2) begin
+      env.fail("lossy copies: threshold not reached as planned");
+    end
+    env.release_all();
+    env.check_status("copies returned");
+
+    // a port never holds more than its descriptors
+    env.always_ready = 1;
+    env.idle_percent = 0;
+    repeat (COPY_DESCS + 6) env.add(8, 1, env.dest(DEST_MCAST, 5, 0));
+    env.settle("descriptors full");
+    env.check_status("descriptors full");
+    if (env.model.copies_used(6) != int'(COPY_DESCS) || env.model.copy_refused[6] != 6) begin
+      env.fail($sformatf("descriptors full: %0d copies held", env.model.copies_used(6)));
+    end
+    env.always_ready = 0;
+    env.idle_percent = 20;
+    env.release_all();
+    env.check_status("copy budgets end");
+  endtask
+
   initial begin
     env = new(vif);
     set_config(env.model);
@@ -325,6 +415,7 @@ module tb_adm;
     shrink_minimum();
     shared_contention();
     pool_usage();
+    copy_budgets();
 
     env.settle("end");
     env.check_status("end");

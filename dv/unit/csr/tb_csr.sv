@@ -71,6 +71,7 @@ module tb_csr;
   logic [NUM_PORTS-1:0] port_enable_shadow;
   logic [NUM_QUEUES-1:0] queue_enable_shadow;
   lub_mc_groups_t mc_groups_shadow;
+  lub_copy_cfg_t [NUM_RU-1:0] copy_cfg;
   logic stage_valid;
   lub_stage_req_t stage_req;
   logic stage_busy;
@@ -183,6 +184,7 @@ module tb_csr;
       .port_enable_shadow_o (port_enable_shadow),
       .queue_enable_shadow_o(queue_enable_shadow),
       .mc_groups_shadow_o   (mc_groups_shadow),
+      .copy_cfg_o           (copy_cfg),
       .stage_valid_o        (stage_valid),
       .stage_req_o          (stage_req),
       .stage_busy_i         (stage_busy),
@@ -214,6 +216,8 @@ module tb_csr;
       .queue_min_pending_i  ('0),
       .resv_pending_i       ('0),
       .xoff_i               ('0),
+      .mc_cells_i           ('0),
+      .copy_status_i        ('0),
       .rx_eof_i             (rx_eof),
       .rx_status_i          (rx_status),
       .rx_len_i             (rx_len),
@@ -906,7 +910,7 @@ module tb_csr;
 
   task automatic test_refusals();
     bit [15:0] holes[] = '{
-        16'h001C,
+        16'h0048,
         16'h0028,
         16'h003C,
         16'h0040,
@@ -919,14 +923,14 @@ module tb_csr;
         16'h029C,
         16'h02AC,
         16'h02D0,
-        16'h0400,
+        16'h0418,
         16'h0FFC,
         16'h1280,
         16'h1FFC,
         16'h3400,
         16'h3FFC,
-        16'h400C,
-        16'h44FC,
+        16'h04FC,
+        16'h0500,
         16'h4500,
         16'h4FFC,
         16'h5200,
@@ -1494,6 +1498,11 @@ module tb_csr;
           "part_shadow_o queue minimum");
     data = model[int'(16'h0300+4*45)];
     check(mc_groups_shadow[45] == data[7:0], "mc_groups_shadow_o");
+    check(
+        copy_cfg[5].resv == 11'(model[int'(16'h04A0)]) &&
+          copy_cfg[5].headroom == 11'(model[int'(16'h04A4)]) &&
+          copy_cfg[5].lossy == 11'(model[int'(16'h04A8)]),
+        "copy_cfg_o");
     check(
         queue_enable_shadow == {model[int'(16'h012C)][15:0], model[int'(16'h0128)],
                                   model[int'(16'h0124)]},

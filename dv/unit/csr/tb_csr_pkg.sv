@@ -44,6 +44,7 @@ package tb_csr_pkg;
       add(16'h0010, ACC_RO, 16384, 0);
       add(16'h0014, ACC_RO, 0, 0);
       add(16'h0018, ACC_RO, 0, 0, 0, 0);
+      add(16'h001C, ACC_RO, 0, 0);
       add(16'h0020, ACC_W1C, 0, 32'hF);
       add(16'h0024, ACC_RW, 0, 32'hF);
       add(16'h0030, ACC_RW, 32'hAEFE, 32'hFFFF);
@@ -76,6 +77,17 @@ package tb_csr_pkg;
       for (int k = 0; k < 4; k++) add(16'(16'h02C0 + 4 * k), ACC_CLEAR, 0, 0);
       // multicast groups
       for (int g = 0; g < 64; g++) add(16'(16'h0300 + 4 * g), ACC_RW, 0, 32'hFF, 1);
+      // multicast copy budgets
+      for (int p = 0; p < 8; p++) begin
+        bit [15:0] base;
+        base = 16'(16'h0400 + 16'h20 * p);
+        add(base + 16'h00, ACC_RW, 1024, 32'h7FF);
+        add(base + 16'h04, ACC_RW, 0, 32'h7FF);
+        add(base + 16'h08, ACC_RW, 1024, 32'h7FF);
+        add(base + 16'h0C, ACC_RO, 0, 0);
+        add(base + 16'h10, ACC_RO, 0, 0);
+        add(base + 16'h14, ACC_CLEAR, 0, 0);
+      end
       // ports
       for (int p = 0; p < 10; p++) begin
         bit [15:0] base;
@@ -107,6 +119,7 @@ package tb_csr_pkg;
         add(base + 16'h0, ACC_RW, 0, 32'h7FFF, 1);
         add(base + 16'h4, ACC_RW, 32'h0100_0200, 32'h7FFF_7FFF);
         add(base + 16'h8, ACC_RO, 0, 0);
+        add(base + 16'hC, ACC_RO, 0, 0);
       end
       // histogram
       for (int e = 0; e < 128; e++) add(16'(16'h5000 + 4 * e), ACC_CLEAR, 0, 0);

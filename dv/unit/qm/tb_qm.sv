@@ -79,7 +79,9 @@ module tb_qm
       .enq_frames_o    (enq_frames),
       .deq_frames_o    (deq_frames),
       .queue_frames_o  (queue_frames),
-      .cells_held_o    (bus.cells_held)
+      .cells_held_o    (bus.cells_held),
+      .copy_rel_valid_o(bus.copy_rel_valid),
+      .copy_rel_o      (bus.copy_rel)
   );
 
   // clock

@@ -47,5 +47,7 @@ interface tb_qm_if;
   logic         [     MAX_NQ-1:0][15:0] deq_frames;
   logic         [     MAX_NQ-1:0][15:0] queue_frames;
   lub_cnt_t                             cells_held;
+  logic         [     NUM_RU-1:0]       copy_rel_valid;
+  lub_copy_t    [     NUM_RU-1:0]       copy_rel;
 
 endinterface

@@ -19,6 +19,7 @@ package tb_qm_mcast_pkg;
       f.admitted = members;
       f.cls = cls;
       f.queue = dest;
+      if (f.mcast) copy_identity(f);
       return f;
     endfunction
 

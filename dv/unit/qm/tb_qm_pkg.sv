@@ -35,8 +35,8 @@ package tb_qm_pkg;
     int                            queue;
     int                            planned;
     int                            abort_at;
-    lub_ptr_t                      cells    [$];
-    lub_budget_e                   budgets  [$];
+    lub_ptr_t                      cells      [$];
+    lub_budget_e                   budgets    [$];
     lub_acct_t                     acct;
     lub_epoch_t                    epoch;
     logic        [       TS_W-1:0] ts;
@@ -50,6 +50,7 @@ package tb_qm_pkg;
     bit                            mcast;
     logic        [     NUM_RU-1:0] admitted;
     logic        [     NUM_RU-1:0] members;
+    logic        [     NUM_RU-1:0] headroom;
     int                            cls;
 
     function lub_desc_t desc();
@@ -67,6 +68,16 @@ package tb_qm_pkg;
       d.mcast       = mcast && (members != '0);
       d.members     = d.mcast ? members : '0;
       return d;
+    endfunction
+
+    // budget that the copy on port p returns when its descriptor is freed
+    function lub_copy_t budget(int p);
+      lub_copy_t b;
+      b.headroom = headroom[p];
+      b.lossless = acct.lossless;
+      b.in_port  = acct.in_port;
+      b.cls      = acct.cls;
+      return b;
     endfunction
 
     function int copies();
@@ -124,6 +135,9 @@ package tb_qm_pkg;
     int              pop_cycles     [       NUM_RU] [$];
     int              walker_busy_at;
     bit              exact_slots;
+
+    // copy budgets of the copies that have left their queue, not yet returned
+    lub_copy_t       budget_due     [       NUM_RU] [$];
 
     // read engine, returns and flush
     qm_reader        readers        [            $];
@@ -325,6 +339,7 @@ package tb_qm_pkg;
         void'(due_cycle.pop_front());
       end
       check_done();
+      check_budgets();
       for (int h = 0; h < int'(NUM_HOLDS); h++) begin
         bit parked;
         parked = pending[h] || pending_next[h] || side[h].size() != 0 || cside[h].size() != 0;
@@ -340,6 +355,29 @@ package tb_qm_pkg;
         end
         if (cycle - walker_busy_at > 16) flushed_slots[p] = 0;
       end
+    endfunction
+
+    // every copy returns its budget once, on its own port, after it has left its queue
+    function void check_budgets();
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        int found;
+        if (!bus.copy_rel_valid[p]) continue;
+        found = -1;
+        foreach (budget_due[p][i]) begin
+          if (found < 0 && budget_due[p][i] == bus.copy_rel[p]) found = i;
+        end
+        if (found < 0) begin
+          fail($sformatf(
+               "port %0d returned copy budget %h of no copy that has left", p, bus.copy_rel[p]));
+        end else begin
+          budget_due[p].delete(found);
+          stats["copy budgets returned"]++;
+        end
+      end
+    endfunction
+
+    function void budget_left(qm_frame f, int q);
+      budget_due[q/NUM_PRIOS].push_back(f.budget(q / NUM_PRIOS));
     endfunction
 
     function void check_free(int k, lub_ptr_t ptr, lub_charge_t chg);
@@ -671,6 +709,7 @@ package tb_qm_pkg;
       if (f.mcast) begin
         slot_used[q/NUM_PRIOS]--;
         pop_cycles[q/NUM_PRIOS].push_back(cycle);
+        budget_left(f, q);
       end
       if (ret) begin
         to_return.push_back(f);
@@ -724,6 +763,7 @@ package tb_qm_pkg;
           f = queues[flush_queue].pop_front();
           if (f.mcast) begin
             discard_copy(f);
+            budget_left(f, flush_queue);
             slot_used[flush_queue/NUM_PRIOS]--;
             flushed_slots[flush_queue/NUM_PRIOS]++;
             stats["copies flushed"]++;
@@ -811,6 +851,7 @@ package tb_qm_pkg;
       f.mcast = 1'b0;
       f.admitted = '0;
       f.members = '0;
+      f.headroom = '0;
       f.cls = rand_cls();
       return f;
     endfunction
@@ -830,8 +871,17 @@ package tb_qm_pkg;
         want = $urandom_range(NUM_RU, 1);
         for (int i = 0; i < want && i < room.size(); i++) f.admitted[room[i]] = 1'b1;
         f.mcast = (f.admitted != '0);
+        copy_identity(f);
       end
       return f;
+    endfunction
+
+    // a copy is charged to its downlink ingress port-priority, some to copy headroom
+    function void copy_identity(qm_frame f);
+      f.acct.in_port = lub_port_t'(f.port);
+      f.acct.cls = PRIO_W'(f.cls);
+      f.acct.mcast = 1'b1;
+      f.headroom = f.admitted & NUM_RU'($urandom);
     endfunction
 
     function void send_abort(qm_frame f);
@@ -932,6 +982,7 @@ package tb_qm_pkg;
       ev.charge.budget = budget;
       ev.charge.acct = f.acct;
       ev.members = f.admitted;
+      ev.copy_headroom = f.headroom;
       bus.ev_valid = 1'b1;
       bus.ev = ev;
       state[ptr] = CELL_LIVE;
@@ -1079,6 +1130,8 @@ package tb_qm_pkg;
       walker_rate_check();
       drain(0);
       directed();
+      // copy budgets come back a cycle after their descriptors
+      repeat (8) step();
       final_checks();
       foreach (stats[name]) $display("%s: %0d", name, stats[name]);
       if (errors == 0) begin
@@ -1097,6 +1150,9 @@ package tb_qm_pkg;
       if (!bus.walker_idle) fail("walker busy at the end");
       for (int p = 0; p < int'(NUM_RU); p++) begin
         if (slot_used[p] != 0) fail($sformatf("port %0d holds %0d copy slots", p, slot_used[p]));
+        if (budget_due[p].size() != 0) begin
+          fail($sformatf("port %0d never returned %0d copy budgets", p, budget_due[p].size()));
+        end
       end
     endfunction
   endclass
