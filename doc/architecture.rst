@@ -35,7 +35,7 @@ Units
      - Flow table, CAM and PCP tables in two banks, one lookup pipeline per direction, and the staging engine.
    * - lub_adm
      - 1
-     - Admission of every cell against the buffer budgets, charge and release accounting, XOFF, partition carving. Its last stage takes a pointer, writes the buffer and reports the cell to the queue manager.
+     - Admission of every cell against the buffer budgets and of every multicast copy against the copy budgets of its port, charge and release accounting, XOFF, partition carving. Its last stage takes a pointer, writes the buffer and reports the cell to the queue manager.
    * - lub_alloc
      - 1
      - Free lists per bank with prefetch caches, two grants per cycle.
@@ -78,6 +78,9 @@ Unit notes
 * The queue manager keeps two frame registers per queue, the head and one look-ahead frame, refilled from the descriptor and frame-link memories one read per cycle per direction. One queue can be popped in two consecutive cycles and then every other cycle.
 * The scheduler takes each queue's frame count as well as its head, because the head register is briefly invalid after a pop while the look-ahead refills. Strict priority and deficit refills are decided on backlogged queues, so such a gap neither lets a lower strict queue ahead nor refills deficits early.
 * Multicast copies carry the number of unicast frames enqueued to their queue before them, instead of a per-direction sequence number on every element, which gives the same arrival order without a sequence memory for unicast frames and cannot wrap while a paused queue holds its head.
+* Admission decides the copies of a multicast frame at its first cell, all members in the cycle of the cell's budget check, against copy counts held in registers per RU port (reservation, headroom, lossy and total) and per DU port-priority (lossless copies and those in headroom). A copy is refused while its port holds 1,024 copies, so a copy linked at the end of its frame always finds a free descriptor. The check of a free descriptor at the end of a frame stays as a backstop for smaller copy memories.
+* Each copy's budget (headroom bit, lossless bit, ingress port and class) is written beside its descriptor in a memory of the copy unit, and read back and returned to admission when the descriptor is freed, after a pop or after the walker fetched the flushed copy. A port frees at most one descriptor per cycle, so each port has one return path.
+* The charge identity of a cell carries a multicast flag, so the cells of a multicast frame count in MC_CELLS and leave the queue depths alone while they are still charged to the budgets of the lowest member's queue.
 * The carve visits the queue minimums, reservations, headroom limits, pools and headroom region in turn, two cycles each, so a pass takes 362 cycles. A growth therefore waits up to a pass even when its pool has room, and up to two when its pool or the region must grow first, because those come last.
 * Remap holds park every frame of the held flow whose epoch is not older than the hold's, so a further commit cannot let the flow pass its parked frames. The epochs are compared in serial order on 16 bits, so the commit check refuses a commit while a hold 32,768 or more epochs old stands, rather than widening the epoch.
 * A flow hold matches a frame by its port and flow identifier whether or not the lookup hit, because after the removal of an entry the frames of the flow miss the table. Such a frame is parked only when it goes to the hold's new queue, since a later PCP change can move the fallback while the hold stands and the side list is appended to one queue. A frame that matches a flow hold is not parked on a PCP hold.
@@ -120,6 +123,10 @@ Memories
    * - copy descriptors
      - lub_qm
      - 8 ports x 1,024
+     - one read and one write per port
+   * - copy budgets
+     - lub_qm
+     - 8 ports x 1,024 x 9 bits
      - one read and one write per port
    * - read counts
      - lub_qm

@@ -30,8 +30,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 4
      - A lossy multicast flood to eight ports filled the fan-out FIFO and copy pool, after which lossless multicast frames were dropped at their first cell without XOFF, and lossless copies waited behind many lossy ones.
      - lossless loss, missed target
-     - Copies are linked in the enqueue cycle, and a refused lossy copy never blocks a lossless one.
-     - no test yet, the per-port copy budgets are not built (known issue)
+     - Copies are linked in the enqueue cycle, and a refused lossy copy never blocks a lossless one. Each RU port admits copies against a copy reservation and copy headroom for lossless copies, whose headroom raises XOFF, and a lossy copy threshold.
+     - adm_smoke (copy budgets at the unit), no top-level test yet
    * - 5
      - A flush through the scheduler never selects a disabled or paused queue, so a drain hung. A discard walk that freed a multicast frame's cells while another member's copy was queued freed them twice, and a group whose only enabled member was drained leaked its cells.
      - corruption, hang
