@@ -80,6 +80,7 @@ Unit notes
 * Multicast copies carry the number of unicast frames enqueued to their queue before them, instead of a per-direction sequence number on every element, which gives the same arrival order without a sequence memory for unicast frames and cannot wrap while a paused queue holds its head.
 * Admission decides the copies of a multicast frame at its first cell, all members in the cycle of the cell's budget check, against copy counts held in registers per RU port (reservation, headroom, lossy and total) and per DU port-priority (lossless copies and those in headroom). A copy is refused while its port holds 1,024 copies, so a copy linked at the end of its frame always finds a free descriptor. The check of a free descriptor at the end of a frame stays as a backstop for smaller copy memories.
 * Each copy's budget (headroom bit, lossless bit, ingress port and class) is written beside its descriptor in a memory of the copy unit, and read back and returned to admission when the descriptor is freed, after a pop or after the walker fetched the flushed copy. A port frees at most one descriptor per cycle, so each port has one return path.
+* The read counts are 16 arrays of 1,024 x 4 bits, one per buffer bank. Each is at the 4,096-bit line and kept in registers, so a second read and write port costs a read multiplexer and write enables, not a two-port macro. The read engine's releases and the walker's cells each have a lane with its own port. A cell reached by both lanes in one cycle is counted twice by the release lane, which alone writes and frees it. Each lane frees on its own free port of the direction, so with multicast the walker's frees of discarded frames pass through the walk lane too.
 * The charge identity of a cell carries a multicast flag, so the cells of a multicast frame count in MC_CELLS and leave the queue depths alone while they are still charged to the budgets of the lowest member's queue.
 * The carve visits the queue minimums, reservations, headroom limits, pools and headroom region in turn, two cycles each, so a pass takes 362 cycles. A growth therefore waits up to a pass even when its pool has room, and up to two when its pool or the region must grow first, because those come last.
 * Remap holds park every frame of the held flow whose epoch is not older than the hold's, so a further commit cannot let the flow pass its parked frames. The epochs are compared in serial order on 16 bits, so the commit check refuses a commit while a hold 32,768 or more epochs old stands, rather than widening the epoch.
@@ -130,8 +131,8 @@ Memories
      - one read and one write per port
    * - read counts
      - lub_qm
-     - 16,384 x 3 bits
-     - one read-modify-write
+     - 16 x 1,024 x 4 bits, registers
+     - two read-modify-writes, one for the read engine and one for the walker
    * - counters
      - lub_csr
      - 380 x 64 bits
@@ -147,7 +148,7 @@ An RU port closes a cell every 16 beats, and a 129-byte frame closes its second 
 Throughput
 ----------
 
-The worst frame size is 129 bytes, which needs two cells for 149 bytes on the wire. At 200 Gb/s per direction that is 336 million cells per second against 400 million cycles, so each direction has 16 % of its cell slots to spare. Discards and flushes use the walker's own chain-memory port and read no buffer data. A DU port at line rate needs one cell every 4.1 cycles, and the read engine can serve one port every other cycle because each cell read waits for the chain read that gives the next pointer.
+The worst frame size is 129 bytes, which needs two cells for 149 bytes on the wire. At 200 Gb/s per direction that is 336 million cells per second against 400 million cycles, so each direction has 16 % of its cell slots to spare. Discards and flushes use the walker's own chain-memory port and read no buffer data, and the walker counts the cells of flushed copies through a port of the read counts of its own. A DU port at line rate needs one cell every 4.1 cycles, and the read engine can serve one port every other cycle because each cell read waits for the chain read that gives the next pointer.
 
 Residence-time budget
 ---------------------

@@ -441,7 +441,7 @@ A hold compares frame epochs with its own in serial order on 16 bits, which hold
 Enables and flushes
 ~~~~~~~~~~~~~~~~~~~
 
-A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. A flushed copy returns its copy budget, and its frame's cells are returned once every other copy has read them or been flushed. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero, and with no other traffic FREE_CELLS reads 16,384.
+A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. A flushed copy returns its copy budget, and its frame's cells are returned once every other copy has read them or been flushed. The walker counts each cell of a flushed copy through a port of the read counts of its own, so the reads of other ports never delay that count, and a cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain's flushed copies are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port). After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero, and with no other traffic FREE_CELLS reads 16,384.
 
 Partition changes
 ~~~~~~~~~~~~~~~~~

@@ -237,6 +237,8 @@ The hardest units have testbenches of their own, each with an independent model 
      - Colliding keys filling a bucket and overflowing into the CAM, a full CAM, stage, abort and replay, lookups under both banks.
    * - qm_ul, qm_dl, qm_ul_full, qm_dl_full, qm_dl_mcast, qm_dl_mcast_slots, qm_dl_mcast_slots16, qm_dl_mcast_full
      - Random enqueue, dequeue, discard and flush at small and full size, with and without multicast copies: no cell on two lists, every cell returned, and the budget of every copy returned once on its own port with its own charge after the copy has been taken or flushed.
+   * - qm_count_share, qm_count_share_full
+     - The read counts at 64 cells and at full size under a release in every cycle while the walker sends a cell in every cycle: the walker never waits, both lanes meet on one cell in one cycle and in consecutive cycles, every cell is freed once, with its charge, within 8 cycles of its last read.
    * - recfg_holds
      - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands, a hold whose old queue is empty, holds with several old queues and counts that wrap.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
@@ -315,9 +317,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports.
-   * - \-
-     - Flushed multicast copies are counted only in cycles without a release, so under sustained full-rate reads a drain's cell return can be delayed.
-     - The read-count memory has one read-modify-write port.
    * - \-
      - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -421.8 ps at the slow corner over 7,052 failing endpoints, worst from the hold release to the queue counts of the downlink queue manager, then admission accounting, the queue byte counters and the shaper sums. The layout estimate of the synthesis tool meets the clock by 94.9 ps. The full design is not laid out.
      - These paths are not yet pipelined. Two attempts were made, the second of which registered the pause inputs and the buffer bank ports.

@@ -3,6 +3,7 @@ lub_pkg.sv
 lub_csr_pkg.sv
 common/lub_fifo.sv
 common/lub_ram_1r1w.sv
+common/lub_ram_2r2w.sv
 common/lub_ram_sp.sv
 common/lub_reset_sync.sv
 common/lub_rr_arb.sv

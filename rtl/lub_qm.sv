@@ -625,6 +625,13 @@ module lub_qm
 
   // discard walker
   logic                       walk_idle;
+  logic                       walk_free;
+  lub_ptr_t                   walk_free_ptr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the walker returns a charge with each free
+  logic                       walk_chg_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lub_charge_t                walk_chg;
   logic                       cnt_valid;
   lub_ptr_t                   cnt_ptr;
   logic        [COPIES_W-1:0] cnt_copies;
@@ -660,10 +667,10 @@ module lub_qm
       .chain_rd_valid_o(walk_chain_rd),
       .chain_rd_ptr_o  (walk_chain_ptr),
       .chain_rd_i      (walk_chain_data),
-      .free_valid_o    (free_valid_o[1]),
-      .free_ptr_o      (free_ptr_o[1]),
-      .chg_valid_o     (chg_valid_o[1]),
-      .chg_o           (chg_o[1]),
+      .free_valid_o    (walk_free),
+      .free_ptr_o      (walk_free_ptr),
+      .chg_valid_o     (walk_chg_valid),
+      .chg_o           (walk_chg),
       .cnt_valid_o     (cnt_valid),
       .cnt_ptr_o       (cnt_ptr),
       .cnt_copies_o    (cnt_copies),
@@ -674,31 +681,39 @@ module lub_qm
 
   assign walker_idle_o = walk_idle && disc_idle && cnt_idle;
 
-  // release of cells read; with copies, through the read counts
+  // release of cells read and walked; with copies, through the read counts, where walked cells
+  // have a lane of their own
   logic init_done;
 
   if (COPIES) begin : g_counted
     lub_qm_count #(
         .CELLS(CELLS)
     ) u_count (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .init_done_o  (init_done),
-        .rel_valid_i  (rel_valid_i),
-        .rel_i        (rel_i),
-        .rel_members_i(rel_members_i),
-        .walk_valid_i (cnt_valid),
-        .walk_ptr_i   (cnt_ptr),
-        .walk_copies_i(cnt_copies),
-        .walk_charge_i(cnt_chg),
-        .walk_room_o  (cnt_room),
-        .idle_o       (cnt_idle),
-        .free_valid_o (free_valid_o[0]),
-        .free_ptr_o   (free_ptr_o[0]),
-        .chg_o        (chg_o[0])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .init_done_o      (init_done),
+        .rel_valid_i      (rel_valid_i),
+        .rel_i            (rel_i),
+        .rel_members_i    (rel_members_i),
+        .walk_valid_i     (cnt_valid || walk_free),
+        .walk_ptr_i       (cnt_ptr),
+        .walk_copies_i    (cnt_valid ? cnt_copies : '0),
+        .walk_charge_i    (cnt_chg),
+        .walk_room_o      (cnt_room),
+        .idle_o           (cnt_idle),
+        .free_valid_o     (free_valid_o[0]),
+        .free_ptr_o       (free_ptr_o[0]),
+        .chg_o            (chg_o[0]),
+        .walk_free_valid_o(free_valid_o[1]),
+        .walk_free_ptr_o  (free_ptr_o[1]),
+        .walk_chg_o       (chg_o[1])
     );
 
     assign chg_valid_o[0] = free_valid_o[0];
+    assign chg_valid_o[1] = free_valid_o[1];
+
+    `LUB_ASSERT(WalkerFreesOrCounts, !(cnt_valid && walk_free))
+    `LUB_ASSERT(WalkerPointsOnce, walk_free |-> (walk_free_ptr == cnt_ptr) && (walk_chg == cnt_chg))
   end else begin : g_direct
     logic        rel_valid_q;
     lub_ptr_t    rel_ptr_q;
@@ -708,7 +723,12 @@ module lub_qm
     // no walked copy reaches the counts here
     /* verilator lint_off UNUSEDSIGNAL */
     logic        unused_cnt;
-    assign unused_cnt = ^{cnt_valid, cnt_ptr, cnt_copies, cnt_chg};
+    assign unused_cnt      = ^{cnt_valid, cnt_ptr, cnt_copies, cnt_chg};
+
+    assign free_valid_o[1] = walk_free;
+    assign free_ptr_o[1]   = walk_free_ptr;
+    assign chg_valid_o[1]  = walk_free;
+    assign chg_o[1]        = walk_chg;
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -3,6 +3,7 @@
 ../../../rtl/common/lub_fifo.sv
 ../../../rtl/common/lub_rr_arb.sv
 ../../../rtl/common/lub_ram_1r1w.sv
+../../../rtl/common/lub_ram_2r2w.sv
 ../../../rtl/lub_qm_slots.sv
 ../../../rtl/lub_qm_copies.sv
 ../../../rtl/lub_qm_count.sv

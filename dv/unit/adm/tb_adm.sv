@@ -376,8 +376,7 @@ module tb_adm;
     env.add(9, 1, env.dest(DEST_MCAST, 6, 7, 1));
     env.settle("lossless over lossy");
     env.check_status("lossless over lossy");
-    if (env.model.copies_used(1) != 2 + env.model.copy_resv_used[1] +
-        env.model.copy_headroom_used[1] || env.model.frame_copies[9] != 8'b0000_0010) begin
+    if (env.model.copy_lossy_used[1] != 2 || env.model.frame_copies[9] != 8'b0000_0010) begin
       env.fail("lossless over lossy: the lossless copy was refused");
     end
     env.release_all();

@@ -380,6 +380,7 @@ package tb_qm_pkg;
       budget_due[q/NUM_PRIOS].push_back(f.budget(q / NUM_PRIOS));
     endfunction
 
+    // port 1 also frees the cells whose last copy the walker counted
     function void check_free(int k, lub_ptr_t ptr, lub_charge_t chg);
       if (int'(ptr) >= int'(cfg.cells)) begin
         fail($sformatf("free of pointer %0d out of range", ptr));
@@ -396,7 +397,7 @@ package tb_qm_pkg;
             break;
           end
         end
-      end else if (state[ptr] != CELL_DISCARD) begin
+      end else if (state[ptr] != CELL_DISCARD && !(state[ptr] == CELL_COUNTED && walked[ptr])) begin
         fail($sformatf("walker freed %0d in state %s", ptr, state[ptr].name()));
       end
       if (chg != charge[ptr]) begin
