@@ -339,6 +339,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Not covered by a top-level test: a multicast remap, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - A multicast remap test is not written yet. Saturation is out of reach of simulation.
    * - \-
+     - The reference model has no copy budgets, and no top-level test covers them or the registers MC_CELLS, COPY_RESV, COPY_HEADROOM, COPY_LOSSY, COPY_USED, COPY_LOSSY_USED, COPY_DROPS and PP_COPIES. The top-level tests run at the reset copy budgets, under which a copy is refused only when its port holds 1,024 copies. The copy budgets are checked by the unit tests adm_smoke and qm_dl_mcast.
+     - Top-level tests not written yet.
+   * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
      - The flood is limited by the DU ingress rate.
    * - \-
