@@ -148,6 +148,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - mcast_flood
      - Both DU ports at line rate into six groups that cover every RU port.
      - Every copy delivered once and in order, counters, an empty buffer afterwards.
+   * - mcast_drain_depth
+     - Sixteen copies each on paused RU ports 0 and 1, then port 0 drained while port 1 stays paused.
+     - COPY_USED, COPY_LOSSY_USED, QUEUE_FRAMES and MC_CELLS against the frames sent, zero QUEUE_DEPTH on the member queues throughout, zero COPY_USED[0] after the drain while port 1 holds its copies, every copy of port 1 delivered, zero COPY_USED and MC_CELLS at the end.
    * - ingress_order
      - Eight RU ports into one queue, first into a paused lossless queue, then lossy at line rate.
      - Frames whose last beats are more than 40 cycles apart leave in arrival order.
@@ -339,7 +342,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Not covered by a top-level test: a multicast remap, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - A multicast remap test is not written yet. Saturation is out of reach of simulation.
    * - \-
-     - The reference model has no copy budgets, and no top-level test covers them or the registers MC_CELLS, COPY_RESV, COPY_HEADROOM, COPY_LOSSY, COPY_USED, COPY_LOSSY_USED, COPY_DROPS and PP_COPIES. The top-level tests run at the reset copy budgets, under which a copy is refused only when its port holds 1,024 copies. The copy budgets are checked by the unit tests adm_smoke and qm_dl_mcast.
+     - The reference model has no copy budgets, and no top-level test covers a refused copy, copy headroom with its XOFF, or the registers COPY_RESV, COPY_HEADROOM, COPY_LOSSY, COPY_DROPS and PP_COPIES. The top-level tests run at the reset copy budgets, under which a copy is refused only when its port holds 1,024 copies, and only mcast_drain_depth reads COPY_USED, COPY_LOSSY_USED and MC_CELLS. The copy budgets are checked by the unit tests adm_smoke and qm_dl_mcast.
      - Top-level tests not written yet.
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.

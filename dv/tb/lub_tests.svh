@@ -1108,11 +1108,13 @@ endclass
 
 `include "lub_tests_review.svh"
 `include "lub_tests_more.svh"
+`include "lub_tests_mcast.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
   lub_test_review_pause_after_select review_pause_after_select;
   lub_test_review_mcast_drain review_mcast_drain;
+  lub_test_mcast_drain_depth mcast_drain_depth;
   lub_test_review_reset_cut_frame review_reset_cut_frame;
   lub_test_review_partition_change review_partition_change;
   lub_test_recfg_refusals recfg_refusals;
@@ -1225,6 +1227,10 @@ function automatic lub_test make_test(string name, lub_env env);
     "review_mcast_drain": begin
       review_mcast_drain = new(env);
       return review_mcast_drain;
+    end
+    "mcast_drain_depth": begin
+      mcast_drain_depth = new(env);
+      return mcast_drain_depth;
     end
     "review_reset_cut_frame": begin
       review_reset_cut_frame = new(env);
