@@ -410,6 +410,8 @@ module tb_adm;
     vif.wr_ready = '0;
     vif.rel_valid = '0;
     vif.rel_charge = '0;
+    vif.copy_rel_valid = '0;
+    vif.copy_rel = '0;
     vif.part_target = partition_reset();
     vif.part_load = 1'b0;
     repeat (4) @(negedge clk);
