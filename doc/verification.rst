@@ -47,7 +47,7 @@ Reference model
 Checks
 ------
 
-* Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port.
+* Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port. Every copy of a multicast frame comes from the classification of its first copy, and the frame must send as many copies as that classification gives.
 * Frames of one ingress port leave each queue in their arrival order, and frames of one flow leave each port in their arrival order. A frame the model expects to be admitted and that another frame of its queue overtakes is reported as lost.
 * The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat.
 * A lossless frame in a strict queue leaves within its bound: 40 cycles plus the port time of the lossless frames that were on the port or ahead of it, plus the port time of the longest lower-class frame on the wire after it arrived. The check is skipped while the port is paused or backpressured.
@@ -69,6 +69,7 @@ The interface specification leaves some outcomes open, and the model then accept
 * A lossless frame that begins in a commit window may take either epoch, so its residence bound is checked only when every queue it may have taken on its port is lossless, strict and not held.
 * Admission decides cells in arrival order, so a lossy frame is expected to be admitted only if it still fits after every other frame still arriving when it ends has taken, in the same pool and queue, every cell it could have received by then (one beat a cycle, at most its length). A lossy frame that fits only without those cells may be dropped, and either outcome is accepted for it as above.
 * A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queue pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked, and remaps keep the flow on its egress port.
+* A remap whose new destination reaches several queues may or may not make a hold, so the model treats the frames of such a key as possibly held until the hold is seen to end, and never expects HOLD_PENDING from it for certain. It does not count such holds toward REMAP_FULL.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
 * Counters that the specification leaves open take a range: RX_FRAMES and RX_BYTES may include the discarded fragment after a reset, RX_BYTES of an oversize frame may stop at the cut and that of a tkeep-fault frame at the fault, and RX_DROPS and DROP_FRAMES may count bad frames that reached admission and classification drops of a unicast entry.
@@ -160,6 +161,15 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
+   * - mcast_remap_to_group, mcast_remap_to_unicast, mcast_remap_overlap, mcast_remap_removed_fallback
+     - A DU flow with a backlog behind paused priorities is remapped while both DU ports send at 90 % of line rate and every RU port at line rate: from a unicast queue to a group, from a group to a queue of one member, from a group to an overlapping group with a change of class and then without, and by the removal of its flow entry when the PCP fallback is a group.
+     - No frame of the flow that began after the commit leaves a paused port while older ones wait, per-flow order on every member port from the scoreboard and from the wire, no lossless drop, counters and an empty buffer.
+   * - mcast_residence_8
+     - A lossless frame to a group of all eight RU ports, 22 frames of 11 sizes with every egress idle, then 40 frames among lossy traffic at line rate on every port.
+     - Every copy checked against its residence bound, and the spread between the first and last copy of a frame (``METRIC mcast_residence_8_copy_spread``).
+   * - mcast_drain_loaded
+     - RU port 5 paused with copies of four groups and unicast frames queued, drained by a commit while the other RU ports send at line rate, frames to it while disabled, then enabled again.
+     - Zero QUEUE_DEPTH of the port's queues after the wait, 16,384 FREE_CELLS once the load stops, and the cycles from the end of the commit call to the applied epoch (``METRIC mcast_drain_return_cycles``).
    * - recfg_random
      - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list).
      - Crossing time, no lossless drop, per-flow order and counters.
@@ -303,12 +313,18 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - Per-port multicast copy budgets (copy reservation, copy headroom and the lossy copy threshold) are not built. A multicast frame is charged once, to the queue of its lowest member port.
      - Not built yet.
-   * - \-
-     - A remap whose new destination reaches several queues (a multicast group, or a removed flow whose PCP fallback is multicast) gets no hold, so the flow's order across that commit is not kept.
+   * - mcast_remap_to_group
+     - A flow moved from a unicast queue to a group gets no hold, so a newer copy leaves a member port ahead of older frames of the flow in a paused queue of that port.
+     - The queue manager appends a side list to one queue only.
+   * - mcast_remap_overlap
+     - A multicast flow moved to a group that shares members, with a change of class, gets no hold, so newer copies pass older ones on the shared members.
+     - The queue manager appends a side list to one queue only.
+   * - mcast_remap_removed_fallback
+     - A flow whose entry is removed while its PCP fallback is a group gets no hold, so a newer copy passes older frames of the flow on the old port.
      - The queue manager appends a side list to one queue only.
    * - \-
      - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
-     - The read engine accepts one selection per direction per cycle.
+     - The read engine accepts one selection per direction per cycle. mcast_residence_8 sees the 7-cycle spread and still passes with 17 cycles to spare.
    * - \-
      - A strict selected-frame FIFO full of frames of a paused priority keeps the port from starting lower-class frames until the pause lifts.
      - Selected frames are not reordered around a paused head.
@@ -340,8 +356,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
      - Tests not written yet.
    * - \-
-     - Not covered by a top-level test: a multicast remap, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
-     - A multicast remap test is not written yet. Saturation is out of reach of simulation.
+     - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
+     - Saturation is out of reach of simulation.
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
      - The flood is limited by the DU ingress rate.

@@ -747,6 +747,7 @@ package lub_model_pkg;
     longint hold_end[int][int];
 
     function void commit_accept();
+      note_multicast_holds();
       foreach (log_keys[i]) begin
         if (makes_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow)) begin
           remap_epoch[log_keys[i][19:0]] = (epoch + 1) & 16'hFFFF;
@@ -1180,6 +1181,29 @@ package lub_model_pkg;
         deficit[current] -= lengths[current][heads[current]];
         served[current] += lengths[current][heads[current]];
         heads[current]++;
+      end
+    endfunction
+
+    // multicast remap holds
+
+    // a remap whose new destination reaches several queues may get a hold as well, when it had
+    // an old queue; such a hold only relaxes the checks and is not counted against REMAP_FULL
+    function bit multicast_hold(int log_key, lub_bank old_bank, lub_staged old_regs,
+                                lub_bank new_bank, lub_staged new_regs);
+      int old_queues[$];
+      int new_queues[$];
+      key_queues(old_bank, old_regs, log_key, old_queues);
+      key_queues(new_bank, new_regs, log_key, new_queues);
+      return new_queues.size() > 1 && old_queues.size() > 0;
+    endfunction
+
+    function void note_multicast_holds();
+      foreach (log_keys[i]) begin
+        if (multicast_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow))
+        begin
+          remap_epoch[log_keys[i][19:0]] = (epoch + 1) & 16'hFFFF;
+          remap_epochs[log_keys[i][19:0]].push_back((epoch + 1) & 16'hFFFF);
+        end
       end
     endfunction
   endclass

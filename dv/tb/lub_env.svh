@@ -5,6 +5,7 @@ class lub_hold;
   int old_queues[$];
   longint accept_cycle;
   longint fence_cycle;
+  bit possible;
 endclass
 
 class lub_env;
@@ -297,7 +298,7 @@ class lub_env;
   // a frame of the old epoch that cannot have left an old queue keeps the hold
   function bit hold_certain(int log_key);
     foreach (holds[i]) begin
-      if (holds[i].log_key == log_key &&
+      if (holds[i].log_key == log_key && !holds[i].possible &&
           scoreboard.paused_in_queue(holds[i].old_queues, holds[i].accept_cycle)) begin
         return 1'b1;
       end
@@ -382,6 +383,28 @@ class lub_env;
         hold.log_key = model.log_keys[i];
         model.key_queues(old_bank, old_regs, model.log_keys[i], hold.old_queues);
         hold.fence_cycle = -1;
+        made.push_back(hold);
+      end
+    end
+    staged_multicast_holds(made);
+  endfunction
+
+  // holds that a multicast remap may make, which refuse a later commit only possibly
+  function void staged_multicast_holds(ref lub_hold made[$]);
+    lub_bank old_bank;
+    lub_staged old_regs;
+    lub_hold hold;
+    old_bank = model.bank[model.epoch&1];
+    old_regs = model.regs[model.epoch&1];
+    foreach (model.log_keys[i]) begin
+      if (model.multicast_hold(
+              model.log_keys[i], old_bank, old_regs, model.bank[(model.epoch+1)&1], model.shadow
+          )) begin
+        hold = new();
+        hold.log_key = model.log_keys[i];
+        model.key_queues(old_bank, old_regs, model.log_keys[i], hold.old_queues);
+        hold.fence_cycle = -1;
+        hold.possible = 1'b1;
         made.push_back(hold);
       end
     end

@@ -46,6 +46,10 @@ class lub_scoreboard;
   int last_queue_arrival[int];
   int last_flow_arrival[longint];
 
+  // every copy of a frame leaves under the epoch of its first copy
+  lub_outcome copy_outcome[int];
+  int multicast_flow_checked;
+
   // egress history per port
   lub_egress_record history[NumPorts][$];
   longint pause_cycle[NumPorts][$];
@@ -231,6 +235,7 @@ class lub_scoreboard;
     expected.delete();
     last_queue_arrival.delete();
     last_flow_arrival.delete();
+    copy_outcome.delete();
     foreach (history[p]) history[p].delete();
     foreach (histogram[c, b]) histogram[c][b] = 0;
     model.core_reset();
@@ -356,6 +361,7 @@ class lub_scoreboard;
     bound_applies = 1'b1;
     foreach (result.outcomes[i]) begin
       if (result.outcomes[i].drop != DROP_NONE) continue;
+      if (copy_outcome.exists(id) && copy_outcome[id] != result.outcomes[i]) continue;
       foreach (result.outcomes[i].queues[j]) begin
         int candidate;
         bit in_order;
@@ -380,11 +386,19 @@ class lub_scoreboard;
            ));
       return;
     end
-    if (result.sent_queues.exists(queue)) begin
-      fail($sformatf("port %0d sent %s twice", port, frame.describe()));
-      return;
+    foreach (result.sent_queues[sent_queue]) begin
+      if (sent_queue / NumPrios == port) begin
+        fail($sformatf("port %0d sent %s twice", port, frame.describe()));
+        return;
+      end
     end
     result.sent_queues[queue] = 1'b1;
+
+    // a frame of the commit window has as many copies as the epoch it took gives it
+    if (!copy_outcome.exists(id)) begin
+      copy_outcome[id] = outcome;
+      result.copies_left = outcome.queues.size();
+    end
     if (result.flushed.exists(queue)) begin
       fail($sformatf(
            "port %0d sent %s after its queue %0d was flushed", port, frame.describe(), queue));
@@ -432,6 +446,7 @@ class lub_scoreboard;
       fail($sformatf("port %0d sent %s out of flow order", port, frame.describe()));
     end
     last_flow_arrival[flow_key] = result.arrival;
+    if (outcome.entry.kind == KIND_MULTICAST) multicast_flow_checked++;
 
     // residence stamp
     residence = present_cycle - frame.last_cycle;
@@ -514,6 +529,7 @@ class lub_scoreboard;
   function void done(lub_model_frame result);
     model.release_frame(result);
     open_frames.delete(result.id);
+    copy_outcome.delete(result.id);
     if (sent.exists(result.id)) begin
       sent[result.id].data.delete();
       sent[result.id].keeps.delete();

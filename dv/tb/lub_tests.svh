@@ -1108,6 +1108,7 @@ endclass
 
 `include "lub_tests_review.svh"
 `include "lub_tests_more.svh"
+`include "lub_tests_mcast.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1286,6 +1287,9 @@ function automatic lub_test make_test(string name, lub_env env);
       recfg_epoch_wrap = new(env);
       return recfg_epoch_wrap;
     end
+    "mcast_remap_to_group", "mcast_remap_to_unicast", "mcast_remap_overlap",
+        "mcast_remap_removed_fallback", "mcast_residence_8", "mcast_drain_loaded":
+    return make_mcast_test(name, env);
     default: return null;
   endcase
 endfunction
