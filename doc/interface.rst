@@ -244,7 +244,7 @@ Admission decides for every cell, in arrival order per direction, which budget i
 
 Every budget has a target and a carved amount (see Partition changes), and admission uses the smaller of the two as the limit. The free shared cells of pool k are F = carved size of pool k, less the carved minimums of its queues and the carved reservations of its groups, less the shared cells charged in k. The shared-space test is F > 0 and shared cells of the queue < floor(F x 2^a / 64), where a is the queue's ALPHA code (0 to 9, so alpha runs from 1/64 to 8, and codes above 9 act as 9). The product is formed by shifting.
 
-The accounting identity of a frame is fixed at its first cell: its queue, the pool of that queue, its group, ingress port and class, whether the class is lossless, and the queue's alpha code. A multicast frame is charged once for each cell, to the queue of its lowest member port with the entry's class as priority.
+The accounting identity of a frame is fixed at its first cell: its queue, the pool of that queue, its group, ingress port and class, whether the class is lossless, and the queue's alpha code. A multicast frame is stored once and each of its cells is charged once, to the budgets of the queue of its lowest member port that is enabled under the frame's epoch, with the entry's class as priority. That queue is chosen before the copies are decided (see Multicast), so it stays the same when that member's copy is refused. The cells of a multicast frame are counted in MC_CELLS and in the QUEUE_DEPTH of no queue, so a member queue never shows cells that another port's copy still holds.
 
 When both directions decide a cell in the same cycle, the uplink is charged first, so two cells never take the last unit of one budget. A release reaches admission two cycles after the cell is read out or discarded. The exact cycle in which a budget frees up is therefore not visible at the ports, and a model must accept a drop decided against the occupancy of any of the last few cycles. A cell with no budget is dropped with the rest of its frame. The cells of that frame already written are returned, and the frame is never enqueued. A dropped lossless frame is counted, and sets IRQ_STATUS.LOSSLESS_DROP. Each cell's charge is recorded with it, and the same charge is returned when the cell is read out or discarded.
 
@@ -253,7 +253,11 @@ Lossless cells are never charged to shared space, so lossless occupancy never ex
 Flow control
 ------------
 
-Each lossless ingress port-priority keeps its occupancy (lossless cells charged and not yet returned). Its XOFF output bit is set when the occupancy reaches the XOFF threshold of PP_THRESH or when any of its cells is charged to headroom. It is cleared when the occupancy is below the XON threshold and its headroom charge is zero. Between the two it keeps its value. XOFF follows a charge about two cycles after the cell is decided. XOFF can change in the middle of a frame. The link partner finishes the frame it is sending, and the headroom absorbs it. A disabled port holds its XOFF outputs low.
+Each lossless ingress port-priority keeps its occupancy (lossless cells charged and not yet returned). Its cell state is set when the occupancy reaches the XOFF threshold of PP_THRESH or when any of its cells is charged to headroom. It is cleared when the occupancy is below the XON threshold and its headroom charge is zero. Between the two it keeps its value.
+
+A port-priority of a DU port also has a copy state for its multicast copies. The copy state is set when one of its copies is charged to the copy headroom of a member port (see Multicast). It is cleared when none of its copies is held in copy headroom on any port and its lossless copies held on all ports (PP_COPIES) are below the XON threshold of PP_THRESH, read as a number of copies. Between the two it keeps its value. The copy state of an RU port-priority is always clear.
+
+The XOFF output bit of a port-priority is high while its cell state or its copy state is set. XOFF follows a charge about two cycles after the cell or copy is decided. XOFF can change in the middle of a frame. The link partner finishes the frame it is sending, and the headroom absorbs it. A disabled port holds its XOFF outputs low.
 
 A pause-state bit set on an egress port stops new frames of that priority from being selected or started on the port. A frame already started is never cut.
 
@@ -294,7 +298,46 @@ Every lossless frame leaves within 40 cycles of its last beat in, plus the port 
 Multicast
 ---------
 
-Downlink frames can go to a multicast group of RU ports (MC_GROUP registers, staged like the tables). The frame is stored once. Its copies are the members of its group that are enabled under the frame's epoch, fixed when its first cell is admitted. A frame with no such member is dropped. Each copy is queued on its member port in the queue of that port with the entry's class as priority (queue 8 p + class), and the cells are returned when the last copy has read them. The frame is charged once, to the queue of its lowest member port.
+Downlink frames can go to a multicast group of RU ports (MC_GROUP registers, staged like the tables). The frame is stored once, and a copy of it is linked on each member port that accepts it. The members of a frame are those of its group that are enabled under the frame's epoch. A frame with no such member is dropped at classification. Each copy is queued on its member port in the queue of that port with the entry's class as priority (queue 8 p + class), and the cells are returned when every copy has read them or been flushed. The cells are charged once (see Admission and buffer accounting).
+
+A copy counts as one frame in the queue it is linked to. It adds one to QUEUE_FRAMES and ENQ_FRAMES of that queue when it is linked, and when it is taken for sending or flushed it adds one to DEQ_FRAMES and leaves QUEUE_FRAMES. ENQ_BYTES counts the frame once, in the queue that its cells are charged to.
+
+Copy budgets
+~~~~~~~~~~~~
+
+Each RU port has 1,024 copy descriptors and admits copies against budgets counted in copies. The budgets of port p are the copy reservation COPY_RESV[p] and the copy headroom COPY_HEADROOM[p], which take lossless copies, and the lossy copy threshold COPY_LOSSY[p]. They are plain registers and take effect at once. A value below the copies already held refuses new copies until the count falls below it, and removes no copy.
+
+The copies of a frame are decided at its first cell, one member at a time and independently of each other, against the counts of that member port. A copy is lossless when the frame's class is lossless at its first cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Copy
+     - Outcome
+   * - 1
+     - any
+     - refused when the port already holds 1,024 copies
+   * - 2
+     - lossless
+     - charged to the copy reservation when the port's copies charged to it are fewer than COPY_RESV
+   * - 3
+     - lossless
+     - charged to the copy headroom when the port's copies charged to it are fewer than COPY_HEADROOM
+   * - 4
+     - lossless
+     - refused
+   * - 5
+     - lossy
+     - charged to the lossy copies when the port's lossy copies are fewer than COPY_LOSSY, and refused otherwise
+
+A refused copy adds one to COPY_DROPS of its port, and a refused lossless copy sets IRQ_STATUS.LOSSLESS_DROP. The frame goes on to the members whose copies were accepted. When no copy is accepted, the frame is dropped at its first cell, counted in RX_DROPS, and names no queue. The copies are decided before the first cell is charged. When that cell finds no cell budget, the frame is dropped and its accepted copies are not taken. No copy is decided for a frame that is dropped at classification, or for a bad frame that ends in its first cell.
+
+A copy holds its budget from its first cell until it is taken from its queue for sending (selected, whether it is then sent or returned unsent), until it is flushed, or until its frame is dropped after its first cell. A copy's descriptor is free by then, so the copies held by a port never exceed its 1,024 descriptors. A return reaches admission a few cycles after the event, and a model must accept a copy decided against the counts of any of the last few cycles, as for cells.
+
+Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the headroom are always available to lossless copies. No error is reported when the sum is larger. Then the rule of order 1 can refuse a lossless copy within its reservation or headroom, because lossy copies hold the descriptors. The reset values (1,024, 0 and 1,024) are such a case, under which lossless and lossy copies share the 1,024 descriptors of a port as they arrive and no copy reaches copy headroom.
+
+COPY_USED and COPY_LOSSY_USED show the copies held by each port, and PP_COPIES the lossless copies of each DU port-priority.
 
 Reconfiguration
 ---------------
@@ -319,7 +362,7 @@ Wait, for example ``wait 7``:
 
 #. Read APPLIED_EPOCH until it is 7 or later in serial-number order on 16 bits. Instead of polling, software can enable IRQ_STATUS.COMMIT_APPLIED and wait for the interrupt.
 
-To drain a radio port p, software writes PORT_ENABLE with bit p clear, commits with bit p in the mask, waits, and then reads zero in QUEUE_DEPTH of the port's queues and 16,384 in FREE_CELLS when no other traffic is present.
+To drain a radio port p, software writes PORT_ENABLE with bit p clear, commits with bit p in the mask, waits, and then reads zero in QUEUE_DEPTH and QUEUE_FRAMES of the port's queues, zero in COPY_USED[p] and 16,384 in FREE_CELLS when no other traffic is present.
 
 Staging
 ~~~~~~~
@@ -398,7 +441,7 @@ A hold compares frame epochs with its own in serial order on 16 bits, which hold
 Enables and flushes
 ~~~~~~~~~~~~~~~~~~~
 
-A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. After the wait on such a commit, with no other traffic, QUEUE_DEPTH reads zero and FREE_CELLS reads 16,384.
+A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. A flushed copy returns its copy budget, and its frame's cells are returned once every other copy has read them or been flushed. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero, and with no other traffic FREE_CELLS reads 16,384.
 
 Partition changes
 ~~~~~~~~~~~~~~~~~

@@ -15,7 +15,7 @@ Access rules
 * Counters are 64 bits wide and wrap. A read of the low word takes the whole counter in one core cycle, returns its low word and latches its high word. A read of the high word of any counter returns the latch, which is zero after a core reset. The latch is shared by all counters, so the low and high reads of one counter must be back to back.
 * A counter or histogram bin read in the core cycle of an event returns the value before that event, and the next read includes it. A value is never a mix of the two.
 * Registers marked *staged* hold a shadow value that takes effect only through a commit (see Reconfiguration). Reading them returns the shadow value.
-* With MCAST_EN, SHAPER_EN or HIST_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, the four shaper registers of ports and queues, HIST_BIN_WIDTH and the histogram bins.
+* With MCAST_EN, SHAPER_EN or HIST_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH and the histogram bins.
 
 Global registers
 ----------------
@@ -64,11 +64,16 @@ Global registers
      - RO
      - 0
      - [31:0] free-running core cycle counter, the time base of the timestamps.
+   * - 0x001C
+     - MC_CELLS
+     - RO
+     - 0
+     - [14:0] cells of multicast frames charged to a budget. These cells count in no QUEUE_DEPTH.
    * - 0x0020
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] LOSSLESS_DROP (a lossless frame was dropped), [1] STAGE_ERROR (a staging command ended with an error), [2] COMMIT_ERROR (a commit was refused), [3] COMMIT_APPLIED (APPLIED_EPOCH advanced). Writing one clears a bit. A bit set by an event in the cycle it is cleared stays set.
+     - [0] LOSSLESS_DROP (a lossless frame was dropped, or a lossless multicast copy was refused), [1] STAGE_ERROR (a staging command ended with an error), [2] COMMIT_ERROR (a commit was refused), [3] COMMIT_APPLIED (APPLIED_EPOCH advanced). Writing one clears a bit. A bit set by an event in the cycle it is cleared stays set.
    * - 0x0024
      - IRQ_ENABLE
      - RW
@@ -244,6 +249,51 @@ Multicast groups
      - 0
      - [7:0] member radio-unit ports of group g (g = 0 to 63).
 
+Multicast copies
+----------------
+
+RU port p (0 to 7) has a block of 32 bytes at 0x0400 + 0x20 p. The copy budgets are plain registers and take effect at once (see Copy budgets in the interface specification).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - COPY_RESV
+     - RW
+     - 1024
+     - [10:0] copy reservation of the port's lossless copies, in copies.
+   * - 0x04
+     - COPY_HEADROOM
+     - RW
+     - 0
+     - [10:0] copy headroom of the port's lossless copies, in copies. A lossless copy charged to it sets the copy state of its ingress port-priority.
+   * - 0x08
+     - COPY_LOSSY
+     - RW
+     - 1024
+     - [10:0] lossy copy threshold, in copies.
+   * - 0x0C
+     - COPY_USED
+     - RO
+     - 0
+     - [10:0] copies held by the port (reservation, headroom and lossy), [26:16] of which charged to copy headroom.
+   * - 0x10
+     - COPY_LOSSY_USED
+     - RO
+     - 0
+     - [10:0] lossy copies held by the port.
+   * - 0x14
+     - COPY_DROPS
+     - RW
+     - 0
+     - [31:0] copies refused at the port since the last write, saturating at the maximum. A write of any value clears it, and a copy refused in the cycle of the clear counts after it.
+
 Port registers
 --------------
 
@@ -352,12 +402,12 @@ Queue q (0 to 79) has a block of 64 bytes at 0x2000 + 0x40 q.
      - QUEUE_DEPTH
      - RO
      - 0
-     - [14:0] cells charged to the queue.
+     - [14:0] cells charged to the queue. Cells of multicast frames are not counted (see MC_CELLS).
    * - 0x18
      - QUEUE_FRAMES
      - RO
      - 0
-     - [15:0] frames in the queue.
+     - [15:0] frames in the queue. A multicast copy counts as one frame in the queue of its member port.
    * - 0x1C
      - QUEUE_WATERMARK
      - RW
@@ -372,7 +422,7 @@ Queue q (0 to 79) has a block of 64 bytes at 0x2000 + 0x40 q.
      - DEQ_FRAMES
      - RO
      - 0
-     - Counter: frames taken from the queue for sending, or removed by a flush.
+     - Counter: frames taken from the queue for sending, or removed by a flush. A multicast copy counts in the queue of its member port.
    * - 0x30
      - DROP_FRAMES
      - RO
@@ -413,6 +463,11 @@ Ingress port-priority i = 8 p + c (port p, class c) has a block of 16 bytes at 0
      - RO
      - 0
      - [14:0] lossless cells charged to the port-priority, [30:16] of which charged to headroom.
+   * - 0xC
+     - PP_COPIES
+     - RO
+     - 0
+     - [13:0] lossless multicast copies of the port-priority held on all RU ports, [29:16] of which charged to copy headroom. It reads zero for an RU port-priority.
 
 Residence-time histogram
 ------------------------
