@@ -42,7 +42,7 @@ Each frame carries the ingress port and a unique frame number in its source MAC 
 Reference model
 ---------------
 
-``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
+``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
 
 Checks
 ------
@@ -57,6 +57,7 @@ Checks
 * Register read-back of configuration registers matches the model, and so does STAGE_STATUS.LOG_COUNT after every staging command.
 * The residence-time histogram bins match the stamps of the frames sent, by class, in the tests that end with the common close (smoke, pause_mid_frame, shaper, stage_errors). They read zero in the lean build.
 * No XOFF bit of a lossy class is ever set.
+* No copy leaves a port that the model refuses it for certain, and COPY_DROPS lies between the copies refused for certain and those that may have been refused.
 
 Where the order is free
 -----------------------
@@ -65,6 +66,7 @@ The interface specification leaves some outcomes open, and the model then accept
 
 * A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
+* A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves or, after a drain, is settled as refused. The copy tests check exact counts that their own stimulus gives.
 * The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A frame is expected to be admitted only if it also fits with a margin of 16 cells on every budget. Otherwise either outcome is accepted, and a frame that never leaves is counted as dropped by admission.
 * A lossless frame that begins in a commit window may take either epoch, so its residence bound is checked only when every queue it may have taken on its port is lossless, strict and not held.
 * Admission decides cells in arrival order, so a lossy frame is expected to be admitted only if it still fits after every other frame still arriving when it ends has taken, in the same pool and queue, every cell it could have received by then (one beat a cycle, at most its length). A lossy frame that fits only without those cells may be dropped, and either outcome is accepted for it as above.
@@ -170,6 +172,15 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - mcast_drain_loaded
      - RU port 5 paused with copies of four groups and unicast frames queued, drained by a commit while the other RU ports send at line rate, frames to it while disabled, then enabled again.
      - Zero QUEUE_DEPTH of the port's queues after the wait, 16,384 FREE_CELLS once the load stops, and the cycles from the end of the commit call to the applied epoch (``METRIC mcast_drain_return_cycles``).
+   * - mcast_lossless_paused_member
+     - Lossless multicast frames from a partner that honours XOFF into a group of three RU ports, one of them paused, with a copy reservation of 32 and a copy headroom of 64 on the paused port and the cell XOFF threshold out of reach, beside lossy traffic.
+     - XOFF of the DU port-priority rises and stops the partner, COPY_USED, PP_COPIES and PORT_XOFF against the model while paused, no copy refused and no LOSSLESS_DROP, XOFF falls after the release, every copy delivered.
+   * - mcast_lossy_slow_member
+     - Lossy multicast frames into a group of four RU ports whose port 3 has a lossy copy threshold of 16, first with port 3 paused, then with it taking 3 % of the beats offered.
+     - The other members send every frame, port 3 takes exactly the first 16 copies while paused, COPY_USED, COPY_LOSSY_USED, COPY_DROPS, MC_CELLS, FREE_CELLS and QUEUE_DEPTH while the copies are held, and COPY_DROPS equal to the copies port 3 did not send when slow.
+   * - mcast_buffer_exhaust
+     - 9,216-byte frames from both DU ports into four groups of two RU ports, every member paused, until admission drops them.
+     - Fewer than 1,024 free cells, MC_CELLS equal to CHARGED_CELLS and zero QUEUE_DEPTH of the charged queues while full, admission drops and their counters, every admitted copy delivered after the release.
    * - recfg_random
      - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list).
      - Crossing time, no lossless drop, per-flow order and counters.
@@ -310,9 +321,15 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - Test
      - Issue
      - Reason
-   * - \-
-     - Per-port multicast copy budgets (copy reservation, copy headroom and the lossy copy threshold) are not built. A multicast frame is charged once, to the queue of its lowest member port.
+   * - mcast_lossless_paused_member
+     - Copy budgets and the copy state of XOFF are not built, so the copy registers answer PSLVERR, XOFF never rises for lossless copies held on a paused member port, and the partner is never stopped.
      - Not built yet.
+   * - mcast_lossy_slow_member
+     - Copy budgets are not built, so a paused or slow member takes every copy, and the cells of multicast frames count in QUEUE_DEPTH instead of MC_CELLS.
+     - Not built yet.
+   * - mcast_buffer_exhaust
+     - MC_CELLS is not built and multicast cells count in QUEUE_DEPTH of the charged queue. DROP_FRAMES of the charged queue reads 0 where multicast frames were dropped by admission.
+     - Not built yet. Whether a multicast frame dropped by cell admission names its charged queue in DROP_FRAMES is not stated in the specification, and the model expects it to.
    * - mcast_remap_to_group
      - A flow moved from a unicast queue to a group gets no hold, so a newer copy leaves a member port ahead of older frames of the flow in a paused queue of that port.
      - The queue manager appends a side list to one queue only.
@@ -359,8 +376,14 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - Saturation is out of reach of simulation.
    * - \-
-     - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
-     - The flood is limited by the DU ingress rate.
+     - The residence bound of a lossless frame is not checked when its egress port sent more than 256 frames while it waited, and the run prints how many bounds were not known.
+     - The scoreboard keeps the last 256 egress records of each port.
+   * - \-
+     - The model does not count the holds of multicast remaps toward REMAP_FULL. all_ports stages 16 unicast and 4 multicast remaps of DU port 9 in one commit, which reaches REMAP_FULL once a multicast remap makes a hold that counts.
+     - How such holds count is not yet in the specification.
+   * - \-
+     - During traffic the model keeps the copies of a frame that admission may have dropped, until a drain settles them, so near a copy budget it can take a later copy as refused for certain too early.
+     - The model does not learn an uncertain frame's outcome. The copy tests keep cell budgets far from full.
    * - \-
      - When a flow entry has been removed and its hold still stands, a later commit that moves the port's PCP fallback for that flow sends the flow's newer frames to the new fallback, where the removal hold does not park them, so the flow's order across the two commits is not kept. No test covers it.
      - A hold appends its side list to one queue. Refusing such a PCP change while the hold stands would need a specification decision.

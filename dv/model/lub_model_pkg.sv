@@ -155,6 +155,28 @@ package lub_model_pkg;
     return RegQueueBase + 16'(queue * 'h40) + 16'(offset);
   endfunction
 
+  // multicast copy registers: a block of 32 bytes per RU port
+  localparam bit [15:0] RegMcCells = 16'h001C;
+  localparam bit [15:0] RegCopyBase = 16'h0400;
+  localparam bit [4:0] CopyResv = 5'h00;
+  localparam bit [4:0] CopyHeadroom = 5'h04;
+  localparam bit [4:0] CopyLossy = 5'h08;
+  localparam bit [4:0] CopyUsed = 5'h0C;
+  localparam bit [4:0] CopyLossyUsed = 5'h10;
+  localparam bit [4:0] CopyDrops = 5'h14;
+  localparam bit [3:0] PpCopies = 4'hC;
+  localparam int CopyDescriptors = 1024;
+
+  typedef enum int {
+    COPY_RESV,
+    COPY_HEADROOM,
+    COPY_LOSSY
+  } copy_budget_e;
+
+  function automatic bit [15:0] copy_reg(int port, bit [4:0] offset);
+    return RegCopyBase + 16'(port * 'h20) + 16'(offset);
+  endfunction
+
   function automatic bit [15:0] pp_reg(int index, bit [3:0] offset);
     return RegPortPrioBase + 16'(index * 'h10) + 16'(offset);
   endfunction
@@ -317,6 +339,10 @@ package lub_model_pkg;
     bit flushed[int];
     bit sent_queues[int];
     int reset_era;
+
+    // multicast copies held against the copy budgets by queue, and those that may have been refused
+    copy_budget_e copy_budget[int];
+    bit copy_maybe[int];
   endclass
 
   class lub_model;
@@ -436,6 +462,7 @@ package lub_model_pkg;
         if (frames[id].charged && !frames[id].released) frames[id].released = 1'b1;
       end
       foreach (next_arrival[p]) next_arrival[p] = 0;
+      reset_copies();
       reset_era++;
     endfunction
 
@@ -455,6 +482,7 @@ package lub_model_pkg;
     function void write_reg(bit [15:0] addr, bit [31:0] data);
       int index;
       bit [5:0] offset;
+      if (write_copy_reg(addr, data)) return;
       if (addr == RegIrqEnable) irq_enable = data[3:0];
       else if (addr == RegFlowEthertype) flow_ethertype = data[15:0];
       else if (addr == RegLosslessClasses) lossless_classes = data[7:0];
@@ -523,6 +551,8 @@ package lub_model_pkg;
     function bit predict_read(bit [15:0] addr, output bit [31:0] value);
       int index;
       value = '0;
+      if (addr >= RegCopyBase && addr < RegCopyBase + 16'(NumRu * 'h20))
+        return predict_copy_read(addr, value);
       if (addr == RegId) value = 32'h4C55_4254;
       else if (addr == RegVersion) value = 32'h0001_0000;
       else if (addr == RegBuild) value = {29'd0, hist_en, shaper_en, mcast_en};
@@ -1016,7 +1046,8 @@ package lub_model_pkg;
       end
       frame.drop = DROP_NONE;
       result = frame.outcomes[0].drop == DROP_NONE ? frame.outcomes[0] : frame.outcomes[1];
-      frame.copies_left = result.queues.size();
+      if (result.entry.kind == KIND_MULTICAST && !decide_copies(frame, result)) return frame;
+      frame.copies_left = result.queues.size() - frame.copy_maybe.size();
       // the verdict takes a margin because cells of other ports interleave and releases come earlier
       margin = charge(frame, result, admission_slack);
       if (margin) uncharge(frame, result);
@@ -1031,6 +1062,8 @@ package lub_model_pkg;
         frame.verdict = VERDICT_MAYBE;
         frame.drop = DROP_ADMISSION;
       end
+      if (frame.copies_left == 0) frame.verdict = VERDICT_MAYBE;
+      if (!frame.charged) release_copies(frame, 1'b1);
       return frame;
     endfunction
 
@@ -1113,6 +1146,7 @@ package lub_model_pkg;
     // the last copy has left or been flushed
     function void release_frame(lub_model_frame frame);
       lub_outcome result;
+      release_copies(frame, 1'b0);
       if (frame.released) return;
       frame.released = 1'b1;
       if (!frame.charged || frame.reset_era != reset_era) return;
@@ -1195,6 +1229,181 @@ package lub_model_pkg;
       key_queues(old_bank, old_regs, log_key, old_queues);
       key_queues(new_bank, new_regs, log_key, new_queues);
       return new_queues.size() > 1 && old_queues.size() > 0;
+    endfunction
+
+    // multicast copy budgets
+
+    int copy_resv[NumRu];
+    int copy_headroom[NumRu];
+    int copy_lossy[NumRu];
+    int copies_used[NumRu][3];
+    int copies_maybe[NumRu];
+    longint copy_drops[NumRu];
+    longint copy_drops_maybe[NumRu];
+    int pp_copies[NumPortPrios];
+    int pp_copies_headroom[NumPortPrios];
+    bit pp_copy_xoff[NumPortPrios];
+
+    // a copy may be decided against counts a frame still arriving has raised, and against counts
+    // the model still holds for copies that were selected but have not yet ended on the wire
+    int copy_open_slack = 2;
+    int copy_release_slack = 4;
+
+    function void reset_copies();
+      foreach (copy_resv[p]) begin
+        copy_resv[p] = CopyDescriptors;
+        copy_headroom[p] = 0;
+        copy_lossy[p] = CopyDescriptors;
+        foreach (copies_used[p][b]) copies_used[p][b] = 0;
+        copies_maybe[p] = 0;
+        copy_drops[p] = 0;
+        copy_drops_maybe[p] = 0;
+      end
+      foreach (pp_copies[i]) begin
+        pp_copies[i] = 0;
+        pp_copies_headroom[i] = 0;
+        pp_copy_xoff[i] = 1'b0;
+      end
+    endfunction
+
+    function bit write_copy_reg(bit [15:0] addr, bit [31:0] data);
+      int port;
+      if (addr < RegCopyBase || addr >= RegCopyBase + 16'(NumRu * 'h20)) return 1'b0;
+      if (!mcast_en) return 1'b1;
+      port = (addr - RegCopyBase) / 'h20;
+      case (addr[4:0])
+        CopyResv: copy_resv[port] = data[10:0];
+        CopyHeadroom: copy_headroom[port] = data[10:0];
+        CopyLossy: copy_lossy[port] = data[10:0];
+        CopyDrops: begin
+          copy_drops[port] = 0;
+          copy_drops_maybe[port] = 0;
+        end
+        default: ;
+      endcase
+      return 1'b1;
+    endfunction
+
+    function bit predict_copy_read(bit [15:0] addr, output bit [31:0] value);
+      int port;
+      port  = (addr - RegCopyBase) / 'h20;
+      value = '0;
+      case (addr[4:0])
+        CopyResv: value = mcast_en ? copy_resv[port] : 0;
+        CopyHeadroom: value = mcast_en ? copy_headroom[port] : 0;
+        CopyLossy: value = mcast_en ? copy_lossy[port] : 0;
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
+    function int copies_held(int port);
+      return copies_used[port][COPY_RESV] + copies_used[port][COPY_HEADROOM] +
+          copies_used[port][COPY_LOSSY];
+    endfunction
+
+    // the copies of a frame, decided per member; returns 0 when no copy can have been taken
+    function bit decide_copies(lub_model_frame frame, lub_outcome result);
+      int kept[$];
+      foreach (result.queues[i]) begin
+        int queue;
+        int port;
+        int total;
+        int used;
+        int limit;
+        queue = result.queues[i];
+        port  = queue / NumPrios;
+        total = copies_held(port);
+        if (result.lossless) begin
+          used  = copies_used[port][COPY_RESV] + copies_used[port][COPY_HEADROOM];
+          limit = copy_resv[port] + copy_headroom[port];
+        end else begin
+          used  = copies_used[port][COPY_LOSSY];
+          limit = copy_lossy[port];
+        end
+        if (total - copies_maybe[port] - copy_release_slack >= CopyDescriptors ||
+            used - copies_maybe[port] - copy_release_slack >= limit) begin
+          copy_drops[port]++;
+          continue;
+        end
+        if (total + copy_open_slack >= CopyDescriptors || used + copy_open_slack >= limit) begin
+          copy_drops_maybe[port]++;
+          frame.copy_maybe[queue] = 1'b1;
+          copies_maybe[port]++;
+        end
+        kept.push_back(queue);
+        if (!result.lossless) hold_copy(frame, queue, COPY_LOSSY);
+        else if (copies_used[port][COPY_RESV] < copy_resv[port]) hold_copy(frame, queue, COPY_RESV);
+        else hold_copy(frame, queue, COPY_HEADROOM);
+      end
+      result.queues = kept;
+      if (kept.size() > 0) return 1'b1;
+      frame.verdict = VERDICT_DROP;
+      frame.drop = DROP_ADMISSION;
+      return 1'b0;
+    endfunction
+
+    function int copy_port_prio(lub_model_frame frame);
+      lub_outcome result;
+      result = charged_outcome(frame);
+      return frame.port * NumPrios + (result != null ? result.entry.cls : 0);
+    endfunction
+
+    function void hold_copy(lub_model_frame frame, int queue, copy_budget_e budget);
+      int index;
+      index = copy_port_prio(frame);
+      frame.copy_budget[queue] = budget;
+      copies_used[queue/NumPrios][budget]++;
+      if (budget != COPY_LOSSY) pp_copies[index]++;
+      if (budget == COPY_HEADROOM) begin
+        pp_copies_headroom[index]++;
+        pp_copy_xoff[index] = 1'b1;
+      end
+    endfunction
+
+    // a copy has left its port or was flushed
+    function void release_copy(lub_model_frame frame, int queue);
+      int index;
+      copy_budget_e budget;
+      if (!frame.copy_budget.exists(queue)) return;
+      budget = frame.copy_budget[queue];
+      frame.copy_budget.delete(queue);
+      if (frame.reset_era != reset_era) return;
+      if (frame.copy_maybe.exists(queue)) copies_maybe[queue/NumPrios]--;
+      index = copy_port_prio(frame);
+      copies_used[queue/NumPrios][budget]--;
+      if (budget != COPY_LOSSY) pp_copies[index]--;
+      if (budget == COPY_HEADROOM) pp_copies_headroom[index]--;
+      if (pp_copies_headroom[index] == 0 && pp_copies[index] < xon_thresh[index])
+        pp_copy_xoff[index] = 1'b0;
+    endfunction
+
+    // copies still held when their frame is released; one that may have been refused is kept
+    // until it leaves or the copies are settled, since its frame may still hold it
+    function void release_copies(lub_model_frame frame, bit with_maybe);
+      int queues[$];
+      foreach (frame.copy_budget[queue]) begin
+        if (with_maybe || !frame.copy_maybe.exists(queue)) queues.push_back(queue);
+      end
+      foreach (queues[i]) release_copy(frame, queues[i]);
+    endfunction
+
+    // once nothing is left to leave, a copy that never left was refused
+    function void settle_copies();
+      foreach (frames[id]) if (frames[id].released) release_copies(frames[id], 1'b1);
+    endfunction
+
+    // cells charged to multicast frames
+    function int multicast_cells();
+      int cells;
+      cells = 0;
+      foreach (frames[id]) begin
+        lub_outcome result;
+        if (!frames[id].charged || frames[id].released || frames[id].reset_era != reset_era) continue;
+        result = charged_outcome(frames[id]);
+        if (result != null && result.entry.kind == KIND_MULTICAST) cells += frames[id].charges.size();
+      end
+      return cells;
     endfunction
 
     function void note_multicast_holds();

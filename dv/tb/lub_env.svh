@@ -772,6 +772,8 @@ class lub_env;
     $display("cycles %0d, register accesses %0d", cycle_count, apb.accesses);
     $display("residence stamps checked %0d, bounds checked %0d, frames delivered %0d",
              scoreboard.tuser_checked, scoreboard.bound_checked, scoreboard.delivered_frames);
+    if (scoreboard.bound_unknown > 0)
+      $display("bounds not known past the egress history: %0d", scoreboard.bound_unknown);
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", error_count);
     $finish;

@@ -30,6 +30,8 @@ typedef struct {
 } queue_counts_t;
 
 class lub_scoreboard;
+  localparam int HistoryDepth = 256;
+
   lub_model model;
   lub_coverage coverage;
 
@@ -58,6 +60,7 @@ class lub_scoreboard;
   // residence and checks
   bit bound_check;
   int bound_checked;
+  int bound_unknown;
   int bound_worst_margin;
   int tuser_checked;
   longint delivered_frames;
@@ -159,6 +162,7 @@ class lub_scoreboard;
             result.outcomes[0], frame.first_cycle
         )) begin
       foreach (result.outcomes[0].queues[i]) begin
+        if (result.copy_maybe.exists(result.outcomes[0].queues[i])) continue;
         key = frame.port * 128 + result.outcomes[0].queues[i];
         expected[key].push_back(frame.id);
       end
@@ -394,11 +398,12 @@ class lub_scoreboard;
     end
     result.sent_queues[queue] = 1'b1;
 
-    // a frame of the commit window has as many copies as the epoch it took gives it
-    if (!copy_outcome.exists(id)) begin
-      copy_outcome[id] = outcome;
-      result.copies_left = outcome.queues.size();
-    end
+    // a frame of the commit window has as many copies as the epoch it took gives it, and a copy
+    // that may have been refused counts once it is seen
+    model.release_copy(result, queue);
+    if (result.copy_maybe.exists(queue)) result.copy_maybe.delete(queue);
+    if (!copy_outcome.exists(id)) copy_outcome[id] = outcome;
+    result.copies_left = copies_expected(result, outcome);
     if (result.flushed.exists(queue)) begin
       fail($sformatf(
            "port %0d sent %s after its queue %0d was flushed", port, frame.describe(), queue));
@@ -498,7 +503,7 @@ class lub_scoreboard;
       check_bound(record);
     end
     history[port].push_back(record);
-    if (history[port].size() > 64) void'(history[port].pop_front());
+    if (history[port].size() > HistoryDepth) void'(history[port].pop_front());
 
     // histogram bin of the reported residence time
     begin
@@ -525,12 +530,20 @@ class lub_scoreboard;
     if (result.delivered_copies + result.flushed.size() >= result.copies_left) done(result);
   endfunction
 
-  // the last copy has left or was flushed: the charges return and the bytes are no longer needed
+  function int copies_expected(lub_model_frame result, lub_outcome outcome);
+    int count;
+    count = 0;
+    foreach (outcome.queues[i]) if (!result.copy_maybe.exists(outcome.queues[i])) count++;
+    return count;
+  endfunction
+
+  // the last copy has left or was flushed: the charges return and the bytes are no longer needed,
+  // unless a copy that may have been refused can still come
   function void done(lub_model_frame result);
     model.release_frame(result);
     open_frames.delete(result.id);
     copy_outcome.delete(result.id);
-    if (sent.exists(result.id)) begin
+    if (sent.exists(result.id) && result.copy_maybe.size() == 0) begin
       sent[result.id].data.delete();
       sent[result.id].keeps.delete();
       sent[result.id].idle_after.delete();
@@ -543,6 +556,13 @@ class lub_scoreboard;
     int bound;
     longint residence;
     lower = 0;
+
+    // a port that sent more frames than the history holds since the frame came in gives no bound
+    if (history[record.port].size() >= HistoryDepth &&
+        history[record.port][0].end_cycle >= record.in_cycle) begin
+      bound_unknown++;
+      return;
+    end
     for (int i = 0; i < history[record.port].size(); i++) begin
       lub_egress_record other;
       other = history[record.port][i];
@@ -598,6 +618,11 @@ class lub_scoreboard;
                   queue
               )) begin
             result.flushed[queue] = 1'b1;
+            model.release_copy(result, queue);
+            if (result.copy_maybe.exists(queue)) begin
+              result.copy_maybe.delete(queue);
+              result.copies_left++;
+            end
             if (result.delivered_copies + result.flushed.size() >= result.copies_left) begin
               finished.push_back(result);
             end
@@ -808,7 +833,9 @@ class lub_scoreboard;
         admission_drops++;
         if (!quiet) coverage.sample_drop(DROP_ADMISSION);
         if (outcome != null) begin
-          queues[outcome.charge_queue].drop_frames++;
+          // a multicast frame whose copies were all refused names no queue
+          if (result.copy_maybe.size() > 0) queues[outcome.charge_queue].drop_frames_extra++;
+          else queues[outcome.charge_queue].drop_frames++;
           if (outcome.lossless) lossless_drops++;
         end
         continue;

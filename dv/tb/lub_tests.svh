@@ -1288,7 +1288,8 @@ function automatic lub_test make_test(string name, lub_env env);
       return recfg_epoch_wrap;
     end
     "mcast_remap_to_group", "mcast_remap_to_unicast", "mcast_remap_overlap",
-        "mcast_remap_removed_fallback", "mcast_residence_8", "mcast_drain_loaded":
+        "mcast_remap_removed_fallback", "mcast_residence_8", "mcast_drain_loaded",
+        "mcast_lossless_paused_member", "mcast_lossy_slow_member", "mcast_buffer_exhaust":
     return make_mcast_test(name, env);
     default: return null;
   endcase

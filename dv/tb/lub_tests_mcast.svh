@@ -115,6 +115,39 @@ class lub_test_mcast extends lub_test_more;
     env.stall_ok = 1'b0;
   endtask
 
+  // copy registers of an RU port against the model, at a moment when no copy is on its way
+  task expect_copies(int port, string when);
+    int held;
+    int headroom;
+    held = env.model.copies_held(port);
+    headroom = env.model.copies_used[port][COPY_HEADROOM];
+    env.expect_reg(copy_reg(port, CopyUsed), {5'd0, 11'(headroom), 5'd0, 11'(held)}, 32'h07FF_07FF,
+                   $sformatf("%s COPY_USED[%0d]", when, port));
+    env.expect_reg(copy_reg(port, CopyLossyUsed), env.model.copies_used[port][COPY_LOSSY], 32'h7FF,
+                   $sformatf("%s COPY_LOSSY_USED[%0d]", when, port));
+  endtask
+
+  // COPY_DROPS within the copies the model refuses for certain and those it may refuse
+  task check_copy_drops(int port, string when);
+    bit [31:0] value;
+    env.read(copy_reg(port, CopyDrops), value);
+    if (value < env.model.copy_drops[port] ||
+        value > env.model.copy_drops[port] + env.model.copy_drops_maybe[port]) begin
+      fail($sformatf("%s COPY_DROPS[%0d] reads %0d, expected %0d to %0d", when, port, value,
+                     env.model.copy_drops[port],
+                     env.model.copy_drops[port] + env.model.copy_drops_maybe[port]));
+    end
+  endtask
+
+  // no beat on a port for a while, so that no copy the model may not expect is still coming
+  task wait_port_quiet(int port, int quiet = 2000);
+    longint beats;
+    do begin
+      beats = env.monitor[port].beats_seen;
+      env.cycles(quiet);
+    end while (env.monitor[port].beats_seen != beats);
+  endtask
+
   // load stopped, every frame accounted for, order on each member port seen from the wire too
   task close_load(bit [7:0] ports);
     loading = 1'b0;
@@ -128,11 +161,11 @@ class lub_test_mcast extends lub_test_more;
   endtask
 
   // background load at the given percentage of line rate on the DU ports
-  task start_load(int du_percent = 90);
+  task start_load(int du_percent = 90, bit [9:0] ports = 10'h3FF);
     env.driver[8].rate_percent = du_percent;
     env.driver[9].rate_percent = du_percent;
     fork
-      load(10'h3FF);
+      load(ports);
     join_none
     env.coverage.sample_event(EVENT_REMAP_UNDER_LOAD);
     env.cycles(2000);
@@ -456,6 +489,273 @@ class lub_test_mcast_drain_loaded extends lub_test_mcast;
   endtask
 endclass
 
+// lossless copies held on a paused member port raise XOFF of their DU port-priority through the
+// copy headroom, and none is refused
+class lub_test_mcast_lossless_paused_member extends lub_test_mcast;
+  longint rise_cycle;
+  longint fall_cycle;
+
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  task watch_xoff(int port, int prio);
+    bit last;
+    last = 1'b0;
+    forever begin
+      @(posedge env.ctrl_vif.clk);
+      if (env.port_vif[port].xoff[prio] && !last) begin
+        if (rise_cycle == 0) rise_cycle = cycle_count;
+        env.coverage.sample_event(EVENT_XOFF_SET);
+      end
+      if (!env.port_vif[port].xoff[prio] && last) begin
+        fall_cycle = cycle_count;
+        env.coverage.sample_event(EVENT_XOFF_CLEAR);
+      end
+      last = env.port_vif[port].xoff[prio];
+    end
+  endtask
+
+  task body();
+    lub_flow flow;
+    lub_flow lossy;
+    lub_flow own[$];
+    int index;
+    bit [31:0] value;
+    int left;
+    index = 8 * NumPrios + 6;
+    flow  = make_flow(8, 1'b1, 'h0D00, 1'b1, 6, KIND_MULTICAST, 20, 6, 1);
+    lossy = make_flow(8, 1'b1, 'h0D01, 1'b1, 2, KIND_MULTICAST, 20, 2);
+    own.push_back(flow);
+    own.push_back(lossy);
+    background();
+    lossless_setup(8'h40);
+    env.write(RegMcGroup + 16'(4 * 20), 8'h07);
+
+    // the cell state stays clear, so XOFF can come only from the copy headroom of port 1
+    env.write(pp_reg(index, PpThresh), {16'd16, 16'd4000});
+    env.write(copy_reg(1, CopyResv), 32);
+    env.write(copy_reg(1, CopyHeadroom), 64);
+    env.write(copy_reg(1, CopyLossy), 512);
+    env.read_check(copy_reg(1, CopyResv));
+    env.read_check(copy_reg(1, CopyHeadroom));
+    env.read_check(copy_reg(1, CopyLossy));
+    apply_own(own);
+    start_watch(10'h0FF);
+    rise_cycle = 0;
+    fall_cycle = 0;
+    fork
+      watch_xoff(8, 6);
+    join_none
+
+    // lossless copies pile up on paused port 1 while the partner honours XOFF
+    env.driver[8].honor_xoff = 1'b1;
+    env.stall_ok = 1'b1;
+    start_load(90, 10'h2FF);
+    env.pause.set_bit(1, 6, 1'b1);
+    for (int i = 0; i < 150; i++) begin
+      lub_frame frame;
+      frame = flow_frame(i % 5 == 4 ? lossy : flow, $urandom_range(256, 64));
+      if (i % 5 != 4) flow_ids[frame.id] = 1;
+      env.driver[8].put(frame);
+    end
+    env.cycles(6000);
+    left = env.driver[8].frames.size();
+    $display("lossless copies held on port 1: %0d, %0d of them in copy headroom, %0d frames waiting at the partner",
+             env.model.copies_held(1), env.model.copies_used[1][COPY_HEADROOM], left);
+    if (rise_cycle == 0) fail("XOFF of DU port 8 class 6 never rose");
+    if (left == 0) fail("the partner sent every frame, so the copy headroom never stopped it");
+    if (!env.model.pp_copy_xoff[index]) fail("the model never charged a copy to copy headroom");
+    env.expect_reg(port_reg(8, PortXoff), 8'h40, 32'h40, "PORT_XOFF of port 8");
+    expect_copies(1, "while paused");
+    env.expect_reg(pp_reg(index, PpCopies),
+                   {2'd0, 14'(env.model.pp_copies_headroom[index]), 2'd0, 14'(env.model.pp_copies[index])},
+                   32'h3FFF_3FFF, "PP_COPIES while paused");
+    for (int p = 0; p < NumRu; p++) env.expect_reg(copy_reg(p, CopyDrops), 0, '1, "COPY_DROPS");
+    env.read(RegIrqStatus, value);
+    if (value[0]) fail("IRQ_STATUS.LOSSLESS_DROP is set while the port is paused");
+
+    // released: the copies leave, XOFF falls, the partner sends the rest
+    env.pause.set_bit(1, 6, 1'b0);
+    env.stall_ok = 1'b0;
+    loading = 1'b0;
+    env.drain(400000);
+    env.model.settle_copies();
+    if (fall_cycle <= rise_cycle) fail("XOFF never fell after the pause was released");
+    if (env.port_vif[8].xoff != 0) fail("XOFF of port 8 still set after the drain");
+    for (int p = 0; p < NumRu; p++) begin
+      env.expect_reg(copy_reg(p, CopyUsed), 0, '1, "COPY_USED after the drain");
+      env.expect_reg(copy_reg(p, CopyDrops), 0, '1, "COPY_DROPS after the drain");
+    end
+    env.expect_reg(pp_reg(index, PpCopies), 0, '1, "PP_COPIES after the drain");
+    env.read(RegIrqStatus, value);
+    if (value[0]) fail("IRQ_STATUS.LOSSLESS_DROP is set");
+    for (int p = 0; p < 3; p++) begin
+      if (count_seen(p, flow_ids) != flow_ids.num())
+        fail($sformatf("port %0d sent %0d of %0d lossless frames", p, count_seen(p, flow_ids),
+                       flow_ids.num()));
+    end
+    expect_no_lossless_drops();
+    env.check_counters(10'h3FF, '1);
+    env.check_empty();
+  endtask
+endclass
+
+// a lossy member whose queue is full of copies refuses further copies, while the other members
+// receive every frame and the cells are kept until the last copy is read
+class lub_test_mcast_lossy_slow_member extends lub_test_mcast;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lub_flow flow;
+    lub_flow own[$];
+    lub_frame frame;
+    int first_ids[int];
+    int sizes[$];
+    int cells;
+    int seen;
+    bit [31:0] value;
+    flow = make_flow(8, 1'b1, 'h0D10, 1'b1, 2, KIND_MULTICAST, 21, 2);
+    own.push_back(flow);
+    env.write(RegMcGroup + 16'(4 * 21), 8'h0F);
+    env.write(copy_reg(3, CopyLossy), 16);
+    apply_own(own);
+    start_watch(10'h0FF);
+
+    // port 3 paused: it takes 16 copies and refuses the rest
+    env.stall_ok = 1'b1;
+    env.pause.set_bit(3, 2, 1'b1);
+    for (int i = 0; i < 60; i++) begin
+      frame = flow_frame(flow, $urandom_range(512, 64));
+      flow_ids[frame.id] = 1;
+      if (i < 16) begin
+        first_ids[frame.id] = 1;
+        sizes.push_back(frame.size);
+      end
+      env.driver[8].put(frame);
+    end
+    env.wait_drivers_idle();
+    env.cycles(4000);
+    for (int p = 0; p < 3; p++) begin
+      if (count_seen(p, flow_ids) != flow_ids.num())
+        fail($sformatf("port %0d sent %0d of %0d frames while port 3 was paused", p,
+                       count_seen(p, flow_ids), flow_ids.num()));
+    end
+    cells = 0;
+    foreach (sizes[i]) cells += cells_of(sizes[i]);
+    env.expect_reg(copy_reg(3, CopyLossyUsed), 16, 32'h7FF, "COPY_LOSSY_USED[3] while paused");
+    env.expect_reg(copy_reg(3, CopyUsed), 16, 32'h07FF_07FF, "COPY_USED[3] while paused");
+    env.expect_reg(copy_reg(3, CopyDrops), 44, '1, "COPY_DROPS[3] while paused");
+    check_copy_drops(3, "while paused");
+    for (int p = 0; p < 3; p++) env.expect_reg(copy_reg(p, CopyDrops), 0, '1, "COPY_DROPS");
+    env.expect_reg(RegMcCells, cells, 32'h7FFF, "MC_CELLS while port 3 holds 16 copies");
+    env.expect_reg(RegFreeCells, NumCells - cells, 32'h7FFF, "FREE_CELLS while port 3 holds 16 copies");
+    env.expect_reg(queue_reg(NumPrios * 0 + 2, QueueDepth), 0, 32'h7FFF, "QUEUE_DEPTH[2]");
+    env.pause.set_bit(3, 2, 1'b0);
+    env.stall_ok = 1'b0;
+    env.drain();
+    wait_port_quiet(3);
+    env.model.settle_copies();
+    if (count_seen(3, flow_ids) != 16 || count_seen(3, first_ids) != 16)
+      fail($sformatf("port 3 sent %0d copies, %0d of them of the first 16 frames",
+                     count_seen(3, flow_ids), count_seen(3, first_ids)));
+    env.expect_reg(RegMcCells, 0, 32'h7FFF, "MC_CELLS after the last read");
+    env.check_empty();
+
+    // port 3 slow: what it does not take is counted as refused
+    env.write(copy_reg(3, CopyDrops), 0);
+    flow_ids.delete();
+    env.monitor[3].set_ready(3);
+    env.coverage.sample_event(EVENT_BACKPRESSURE);
+    for (int i = 0; i < 80; i++) begin
+      frame = flow_frame(flow, $urandom_range(512, 64));
+      flow_ids[frame.id] = 1;
+      env.driver[8].put(frame);
+    end
+    env.wait_drivers_idle();
+    env.cycles(6000);
+    for (int p = 0; p < 3; p++) begin
+      if (count_seen(p, flow_ids) != flow_ids.num())
+        fail($sformatf("port %0d sent %0d of %0d frames beside the slow port 3", p,
+                       count_seen(p, flow_ids), flow_ids.num()));
+    end
+    env.monitor[3].set_ready(100);
+    env.drain();
+    wait_port_quiet(3);
+    env.model.settle_copies();
+    seen = count_seen(3, flow_ids);
+    $display("METRIC mcast_slow_member_copies=%0d", seen);
+    if (seen >= flow_ids.num()) fail("the slow port refused no copy");
+    env.expect_reg(copy_reg(3, CopyDrops), flow_ids.num() - seen, '1, "COPY_DROPS[3] of the slow port");
+    check_copy_drops(3, "after the slow port");
+    env.read(RegIrqStatus, value);
+    if (value[0]) fail("IRQ_STATUS.LOSSLESS_DROP is set by lossy copies");
+    env.check_counters(10'h3FF, '1);
+    env.check_empty();
+  endtask
+endclass
+
+// paused members let multicast frames fill the buffer until admission drops them
+class lub_test_mcast_buffer_exhaust extends lub_test_mcast;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lub_flow own[$];
+    bit [31:0] free;
+    bit [31:0] charged;
+    env.max_cycles = 1000000;
+
+    // four groups of two ports, each charged to the queue of its lower port with the largest alpha
+    for (int g = 0; g < 4; g++) begin
+      env.write(RegMcGroup + 16'(4 * (22 + g)), 8'(3 << (2 * g)));
+      env.write(queue_reg(NumPrios * 2 * g + 3, QueueCfg), 32'h90);
+      own.push_back(make_flow(8 + g / 2, 1'b1, 'h0D20 + g, 1'b1, 3, KIND_MULTICAST, 22 + g, 3));
+    end
+    apply_own(own);
+
+    // every member paused, both DU ports at line rate
+    env.stall_ok = 1'b1;
+    for (int p = 0; p < NumRu; p++) env.pause.set_bit(p, 3, 1'b1);
+    for (int i = 0; i < 80; i++) begin
+      foreach (own[f]) begin
+        env.driver[own[f].port].put(flow_frame(own[f], i % 4 == 3 ? $urandom_range(9216, 1518) : 9216));
+      end
+    end
+    env.wait_drivers_idle();
+    env.cycles(1000);
+    env.read(RegFreeCells, free);
+    env.read(RegChargedCells, charged);
+    $display("METRIC mcast_exhaust_free_cells=%0d", free[14:0]);
+    if (free[14:0] >= 1024) fail($sformatf("the buffer kept %0d free cells", free[14:0]));
+    env.expect_reg(RegMcCells, charged, 32'h7FFF, "MC_CELLS of a buffer full of multicast frames");
+    for (int g = 0; g < 4; g++) begin
+      env.expect_reg(queue_reg(NumPrios * 2 * g + 3, QueueDepth), 0, 32'h7FFF,
+                     $sformatf("QUEUE_DEPTH[%0d]", NumPrios * 2 * g + 3));
+    end
+    for (int p = 0; p < NumRu; p++) check_copy_drops(p, "with the buffer full");
+
+    // released, every admitted copy leaves
+    for (int p = 0; p < NumRu; p++) env.pause.set_bit(p, 3, 1'b0);
+    env.stall_ok = 1'b0;
+    env.drain(400000);
+    env.scoreboard.settle_dropped();
+    env.model.settle_copies();
+    begin
+      port_counts_t ports[NumPorts];
+      queue_counts_t queues[NumQueues];
+      env.scoreboard.final_check(ports, queues, 1'b1);
+    end
+    $display("METRIC mcast_exhaust_admission_drops=%0d", env.scoreboard.admission_drops);
+    if (env.scoreboard.admission_drops == 0) fail("no multicast frame was dropped by admission");
+    env.check_counters(10'h3FF, '1);
+    env.check_empty();
+  endtask
+endclass
+
 function automatic lub_test make_mcast_test(string name, lub_env env);
   lub_test_mcast_remap_to_group remap_to_group;
   lub_test_mcast_remap_to_unicast remap_to_unicast;
@@ -463,6 +763,9 @@ function automatic lub_test make_mcast_test(string name, lub_env env);
   lub_test_mcast_remap_removed_fallback remap_removed_fallback;
   lub_test_mcast_residence_8 residence_8;
   lub_test_mcast_drain_loaded drain_loaded;
+  lub_test_mcast_lossless_paused_member lossless_paused_member;
+  lub_test_mcast_lossy_slow_member lossy_slow_member;
+  lub_test_mcast_buffer_exhaust buffer_exhaust;
   case (name)
     "mcast_remap_to_group": begin
       remap_to_group = new(env);
@@ -487,6 +790,18 @@ function automatic lub_test make_mcast_test(string name, lub_env env);
     "mcast_drain_loaded": begin
       drain_loaded = new(env);
       return drain_loaded;
+    end
+    "mcast_lossless_paused_member": begin
+      lossless_paused_member = new(env);
+      return lossless_paused_member;
+    end
+    "mcast_lossy_slow_member": begin
+      lossy_slow_member = new(env);
+      return lossy_slow_member;
+    end
+    "mcast_buffer_exhaust": begin
+      buffer_exhaust = new(env);
+      return buffer_exhaust;
     end
     default: return null;
   endcase
