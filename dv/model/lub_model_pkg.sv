@@ -155,7 +155,7 @@ package lub_model_pkg;
     return RegQueueBase + 16'(queue * 'h40) + 16'(offset);
   endfunction
 
-  // multicast copy registers: a block of 32 bytes per RU port
+  // multicast copy registers, 32 bytes per RU port
   localparam bit [15:0] RegMcCells = 16'h001C;
   localparam bit [15:0] RegCopyBase = 16'h0400;
   localparam bit [4:0] CopyResv = 5'h00;
@@ -1220,8 +1220,8 @@ package lub_model_pkg;
 
     // multicast remap holds
 
-    // a remap whose new destination reaches several queues may get a hold as well, when it had
-    // an old queue; such a hold only relaxes the checks and is not counted against REMAP_FULL
+    // a remap whose new destination reaches several queues may get a hold as well when it had an
+    // old queue, which only relaxes the checks and is not counted against REMAP_FULL
     function bit multicast_hold(int log_key, lub_bank old_bank, lub_staged old_regs,
                                 lub_bank new_bank, lub_staged new_regs);
       int old_queues[$];
@@ -1302,7 +1302,7 @@ package lub_model_pkg;
           copies_used[port][COPY_LOSSY];
     endfunction
 
-    // the copies of a frame, decided per member; returns 0 when no copy can have been taken
+    // copies of a frame decided per member, 0 when none can have been taken
     function bit decide_copies(lub_model_frame frame, lub_outcome result);
       int kept[$];
       foreach (result.queues[i]) begin
@@ -1378,8 +1378,8 @@ package lub_model_pkg;
         pp_copy_xoff[index] = 1'b0;
     endfunction
 
-    // copies still held when their frame is released; one that may have been refused is kept
-    // until it leaves or the copies are settled, since its frame may still hold it
+    // copies still held when their frame is released, except one that may have been refused,
+    // which the design may still hold until it leaves or the copies are settled
     function void release_copies(lub_model_frame frame, bit with_maybe);
       int queues[$];
       foreach (frame.copy_budget[queue]) begin

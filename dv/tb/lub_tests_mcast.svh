@@ -79,7 +79,7 @@ class lub_test_mcast extends lub_test_more;
   endtask
 
   // a backlog of the flow behind a paused priority of some ports, then its entry changed while
-  // the flow keeps sending; no newer frame may leave a paused port before the pause is released
+  // the flow keeps sending, and no newer frame may leave a paused port before the release
   task remap_under_load(lub_flow flow, bit [7:0] paused, int prio, kind_e kind, int dest, int cls,
                         bit remove, string change);
     int error;
@@ -575,7 +575,7 @@ class lub_test_mcast_lossless_paused_member extends lub_test_mcast;
     env.read(RegIrqStatus, value);
     if (value[0]) fail("IRQ_STATUS.LOSSLESS_DROP is set while the port is paused");
 
-    // released: the copies leave, XOFF falls, the partner sends the rest
+    // released, the copies leave and XOFF falls
     env.pause.set_bit(1, 6, 1'b0);
     env.stall_ok = 1'b0;
     loading = 1'b0;
@@ -624,7 +624,7 @@ class lub_test_mcast_lossy_slow_member extends lub_test_mcast;
     apply_own(own);
     start_watch(10'h0FF);
 
-    // port 3 paused: it takes 16 copies and refuses the rest
+    // paused port 3 takes 16 copies and refuses the rest
     env.stall_ok = 1'b1;
     env.pause.set_bit(3, 2, 1'b1);
     for (int i = 0; i < 60; i++) begin
@@ -664,7 +664,7 @@ class lub_test_mcast_lossy_slow_member extends lub_test_mcast;
     env.expect_reg(RegMcCells, 0, 32'h7FFF, "MC_CELLS after the last read");
     env.check_empty();
 
-    // port 3 slow: what it does not take is counted as refused
+    // slow port 3 counts what it does not take as refused
     env.write(copy_reg(3, CopyDrops), 0);
     flow_ids.delete();
     env.monitor[3].set_ready(3);
