@@ -307,7 +307,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. The multicast tests (mcast_*) were registered later and run one at a time on the simulator, where mcast_remap_to_unicast, mcast_residence_8 and mcast_drain_loaded pass and the six others fail as listed under Known issues. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
+All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. The multicast tests (mcast_*) were registered later and run one at a time on the simulator, where mcast_remap_to_unicast, mcast_residence_8 and mcast_drain_loaded pass and the six others fail as listed under Known issues. On Verilator mcast_residence_8 passes and mcast_drain_loaded fails as listed, so make coverage leaves the latter out. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
 
 Known issues
 ------------
@@ -327,6 +327,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - mcast_lossy_slow_member
      - Copy budgets are not built, so a paused or slow member takes every copy, and the cells of multicast frames count in QUEUE_DEPTH instead of MC_CELLS.
      - Not built yet.
+   * - mcast_drain_loaded
+     - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed.
+     - Open. The assertion is inside the design, and the failure has not been traced from the ports.
    * - mcast_buffer_exhaust
      - MC_CELLS is not built and multicast cells count in QUEUE_DEPTH of the charged queue. DROP_FRAMES of the charged queue reads 0 where multicast frames were dropped by admission.
      - Not built yet. Whether a multicast frame dropped by cell admission names its charged queue in DROP_FRAMES is not stated in the specification, and the model expects it to.

@@ -343,6 +343,9 @@ package lub_model_pkg;
     // multicast copies held against the copy budgets by queue, and those that may have been refused
     copy_budget_e copy_budget[int];
     bit copy_maybe[int];
+
+    // the classification of a frame of the commit window that its first copy showed
+    lub_outcome taken;
   endclass
 
   class lub_model;

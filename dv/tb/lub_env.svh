@@ -715,6 +715,9 @@ class lub_env;
   task check_counter(bit [15:0] addr, longint low, longint high, string name, int index);
     longint unsigned value;
     apb.read_counter(addr, value);
+
+    // a counter is unsigned, so a range that reaches below zero starts at zero
+    if (low < 0) low = 0;
     if (value < low || value > high) begin
       if (low == high) fail($sformatf("%s[%0d] reads %0d, expected %0d", name, index, value, low));
       else fail($sformatf("%s[%0d] reads %0d, expected %0d to %0d", name, index, value, low, high));

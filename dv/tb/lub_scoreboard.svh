@@ -402,7 +402,10 @@ class lub_scoreboard;
     // that may have been refused counts once it is seen
     model.release_copy(result, queue);
     if (result.copy_maybe.exists(queue)) result.copy_maybe.delete(queue);
-    if (!copy_outcome.exists(id)) copy_outcome[id] = outcome;
+    if (!copy_outcome.exists(id)) begin
+      copy_outcome[id] = outcome;
+      result.taken = outcome;
+    end
     result.copies_left = copies_expected(result, outcome);
     if (result.flushed.exists(queue)) begin
       fail($sformatf(
@@ -824,7 +827,7 @@ class lub_scoreboard;
         continue;
       end
       dropped = result.delivered_copies == 0 && result.flushed.size() == 0;
-      outcome = model.charged_outcome(result);
+      outcome = result.taken != null ? result.taken : model.charged_outcome(result);
       if (dropped) begin
         if (result.verdict == VERDICT_ADMIT && !quiet) begin
           fail($sformatf("frame %0d of port %0d was never sent", id, result.port));
