@@ -307,7 +307,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. The multicast tests (mcast_*) were registered later and run one at a time on the simulator, where mcast_remap_to_unicast, mcast_residence_8 and mcast_drain_loaded pass and the six others fail as listed under Known issues. On Verilator mcast_residence_8 passes and mcast_drain_loaded fails as listed, so make coverage leaves the latter out. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
+All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. The multicast tests (mcast_*) were registered later and run one at a time on the simulator, where mcast_remap_to_unicast, mcast_residence_8 and mcast_drain_loaded pass and the six others fail as listed under Known issues. On Verilator mcast_remap_to_unicast and mcast_residence_8 pass and mcast_drain_loaded fails as listed, so make coverage leaves the latter out. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
 
 Known issues
 ------------
