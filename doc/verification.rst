@@ -42,12 +42,12 @@ Each frame carries the ingress port and a unique frame number in its source MAC 
 Reference model
 ---------------
 
-``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
+``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
 
 Checks
 ------
 
-* Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port.
+* Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port. Every copy of a multicast frame comes from the classification of its first copy, and the frame must send as many copies as that classification gives.
 * Frames of one ingress port leave each queue in their arrival order, and frames of one flow leave each port in their arrival order. A frame the model expects to be admitted and that another frame of its queue overtakes is reported as lost.
 * The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat.
 * A lossless frame in a strict queue leaves within its bound: 40 cycles plus the port time of the lossless frames that were on the port or ahead of it, plus the port time of the longest lower-class frame on the wire after it arrived. The check is skipped while the port is paused or backpressured.
@@ -57,6 +57,7 @@ Checks
 * Register read-back of configuration registers matches the model, and so does STAGE_STATUS.LOG_COUNT after every staging command.
 * The residence-time histogram bins match the stamps of the frames sent, by class, in the tests that end with the common close (smoke, pause_mid_frame, shaper, stage_errors). They read zero in the lean build.
 * No XOFF bit of a lossy class is ever set.
+* No copy leaves a port that the model refuses it for certain, and COPY_DROPS lies between the copies refused for certain and those that may have been refused.
 
 Where the order is free
 -----------------------
@@ -65,10 +66,12 @@ The interface specification leaves some outcomes open, and the model then accept
 
 * A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
+* A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves or, after a drain, is settled as refused. The copy tests check exact counts that their own stimulus gives.
 * The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A frame is expected to be admitted only if it also fits with a margin of 16 cells on every budget. Otherwise either outcome is accepted, and a frame that never leaves is counted as dropped by admission.
 * A lossless frame that begins in a commit window may take either epoch, so its residence bound is checked only when every queue it may have taken on its port is lossless, strict and not held.
 * Admission decides cells in arrival order, so a lossy frame is expected to be admitted only if it still fits after every other frame still arriving when it ends has taken, in the same pool and queue, every cell it could have received by then (one beat a cycle, at most its length). A lossy frame that fits only without those cells may be dropped, and either outcome is accepted for it as above.
 * A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queue pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked, and remaps keep the flow on its egress port.
+* A remap whose new destination reaches several queues may or may not make a hold, so the model treats the frames of such a key as possibly held until the hold is seen to end, and never expects HOLD_PENDING from it for certain. It does not count such holds toward REMAP_FULL.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
 * Counters that the specification leaves open take a range: RX_FRAMES and RX_BYTES may include the discarded fragment after a reset, RX_BYTES of an oversize frame may stop at the cut and that of a tkeep-fault frame at the fault, and RX_DROPS and DROP_FRAMES may count bad frames that reached admission and classification drops of a unicast entry.
@@ -163,6 +166,24 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
+   * - mcast_remap_to_group, mcast_remap_to_unicast, mcast_remap_overlap, mcast_remap_removed_fallback
+     - A DU flow with a backlog behind paused priorities is remapped while both DU ports send at 90 % of line rate and every RU port at line rate: from a unicast queue to a group, from a group to a queue of one member, from a group to an overlapping group with a change of class and then without, and by the removal of its flow entry when the PCP fallback is a group.
+     - No frame of the flow that began after the commit leaves a paused port while older ones wait, per-flow order on every member port from the scoreboard and from the wire, no lossless drop, counters and an empty buffer.
+   * - mcast_residence_8
+     - A lossless frame to a group of all eight RU ports, 22 frames of 11 sizes with every egress idle, then 40 frames among lossy traffic at line rate on every port.
+     - Every copy checked against its residence bound, and the spread between the first and last copy of a frame (``METRIC mcast_residence_8_copy_spread``).
+   * - mcast_drain_loaded
+     - RU port 5 paused with copies of four groups and unicast frames queued, drained by a commit while the other RU ports send at line rate, frames to it while disabled, then enabled again.
+     - Zero QUEUE_DEPTH of the port's queues after the wait, 16,384 FREE_CELLS once the load stops, and the cycles from the end of the commit call to the applied epoch (``METRIC mcast_drain_return_cycles``).
+   * - mcast_lossless_paused_member
+     - Lossless multicast frames from a partner that honours XOFF into a group of three RU ports, one of them paused, with a copy reservation of 32 and a copy headroom of 64 on the paused port and the cell XOFF threshold out of reach, beside lossy traffic.
+     - XOFF of the DU port-priority rises and stops the partner, COPY_USED, PP_COPIES and PORT_XOFF against the model while paused, no copy refused and no LOSSLESS_DROP, XOFF falls after the release, every copy delivered.
+   * - mcast_lossy_slow_member
+     - Lossy multicast frames into a group of four RU ports whose port 3 has a lossy copy threshold of 16, first with port 3 paused, then with it taking 3 % of the beats offered.
+     - The other members send every frame, port 3 takes exactly the first 16 copies while paused, COPY_USED, COPY_LOSSY_USED, COPY_DROPS, MC_CELLS, FREE_CELLS and QUEUE_DEPTH while the copies are held, and COPY_DROPS equal to the copies port 3 did not send when slow.
+   * - mcast_buffer_exhaust
+     - 9,216-byte frames from both DU ports into four groups of two RU ports, every member paused, until admission drops them.
+     - Fewer than 1,024 free cells, MC_CELLS equal to CHARGED_CELLS and zero QUEUE_DEPTH of the charged queues while full, admission drops and their counters, every admitted copy delivered after the release.
    * - recfg_random
      - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list).
      - Crossing time, no lossless drop, per-flow order and counters.
@@ -291,7 +312,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
+All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. The multicast tests (mcast_*) were registered later and run one at a time on the simulator, where mcast_remap_to_unicast, mcast_residence_8 and mcast_drain_loaded pass and the six others fail as listed under Known issues. On Verilator mcast_remap_to_unicast and mcast_residence_8 pass and mcast_drain_loaded fails as listed, so make coverage leaves the latter out. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
 
 Known issues
 ------------
@@ -307,10 +328,30 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Reason
    * - \-
      - A remap whose new destination reaches several queues (a multicast group, or a removed flow whose PCP fallback is multicast) gets no hold, so the flow's order across that commit is not kept.
+   * - mcast_lossless_paused_member
+     - Copy budgets and the copy state of XOFF are not built, so the copy registers answer PSLVERR, XOFF never rises for lossless copies held on a paused member port, and the partner is never stopped.
+     - Not built yet.
+   * - mcast_lossy_slow_member
+     - Copy budgets are not built, so a paused or slow member takes every copy, and the cells of multicast frames count in QUEUE_DEPTH instead of MC_CELLS.
+     - Not built yet.
+   * - mcast_drain_loaded
+     - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed.
+     - Open. The assertion is inside the design, and the failure has not been traced from the ports.
+   * - mcast_buffer_exhaust
+     - MC_CELLS is not built and multicast cells count in QUEUE_DEPTH of the charged queue. DROP_FRAMES of the charged queue reads 0 where multicast frames were dropped by admission.
+     - Not built yet. Whether a multicast frame dropped by cell admission names its charged queue in DROP_FRAMES is not stated in the specification, and the model expects it to.
+   * - mcast_remap_to_group
+     - A flow moved from a unicast queue to a group gets no hold, so a newer copy leaves a member port ahead of older frames of the flow in a paused queue of that port.
+     - The queue manager appends a side list to one queue only.
+   * - mcast_remap_overlap
+     - A multicast flow moved to a group that shares members, with a change of class, gets no hold, so newer copies pass older ones on the shared members.
+     - The queue manager appends a side list to one queue only.
+   * - mcast_remap_removed_fallback
+     - A flow whose entry is removed while its PCP fallback is a group gets no hold, so a newer copy passes older frames of the flow on the old port.
      - The queue manager appends a side list to one queue only.
    * - \-
      - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
-     - The read engine accepts one selection per direction per cycle.
+     - The read engine accepts one selection per direction per cycle. mcast_residence_8 sees the 7-cycle spread and still passes with 17 cycles to spare.
    * - \-
      - A strict selected-frame FIFO full of frames of a paused priority keeps the port from starting lower-class frames until the pause lifts.
      - Selected frames are not reordered around a paused head.
@@ -339,14 +380,22 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
      - Tests not written yet.
    * - \-
-     - Not covered by a top-level test: a multicast remap, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
-     - A multicast remap test is not written yet. Saturation is out of reach of simulation.
+     - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
+     - Saturation is out of reach of simulation.
    * - \-
      - The reference model has no copy budgets, and no top-level test covers a refused copy, copy headroom with its XOFF, or the registers COPY_RESV, COPY_HEADROOM, COPY_LOSSY, COPY_DROPS and PP_COPIES. The top-level tests run at the reset copy budgets, under which a copy is refused only when its port holds 1,024 copies, and only mcast_drain_depth reads COPY_USED, COPY_LOSSY_USED and MC_CELLS. The copy budgets are checked by the unit tests adm_smoke and qm_dl_mcast.
      - Top-level tests not written yet.
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
      - The flood is limited by the DU ingress rate.
+     - The residence bound of a lossless frame is not checked when its egress port sent more than 256 frames while it waited, and the run prints how many bounds were not known.
+     - The scoreboard keeps the last 256 egress records of each port.
+   * - \-
+     - The model does not count the holds of multicast remaps toward REMAP_FULL. all_ports stages 16 unicast and 4 multicast remaps of DU port 9 in one commit, which reaches REMAP_FULL once a multicast remap makes a hold that counts.
+     - How such holds count is not yet in the specification.
+   * - \-
+     - During traffic the model keeps the copies of a frame that admission may have dropped, until a drain settles them, so near a copy budget it can take a later copy as refused for certain too early.
+     - The model does not learn an uncertain frame's outcome. The copy tests keep cell budgets far from full.
    * - \-
      - When a flow entry has been removed and its hold still stands, a later commit that moves the port's PCP fallback for that flow sends the flow's newer frames to the new fallback, where the removal hold does not park them, so the flow's order across the two commits is not kept. No test covers it.
      - A hold appends its side list to one queue. Refusing such a PCP change while the hold stands would need a specification decision.

@@ -30,6 +30,8 @@ typedef struct {
 } queue_counts_t;
 
 class lub_scoreboard;
+  localparam int HistoryDepth = 256;
+
   lub_model model;
   lub_coverage coverage;
 
@@ -46,6 +48,10 @@ class lub_scoreboard;
   int last_queue_arrival[int];
   int last_flow_arrival[longint];
 
+  // every copy of a frame leaves under the epoch of its first copy
+  lub_outcome copy_outcome[int];
+  int multicast_flow_checked;
+
   // egress history per port
   lub_egress_record history[NumPorts][$];
   longint pause_cycle[NumPorts][$];
@@ -54,6 +60,7 @@ class lub_scoreboard;
   // residence and checks
   bit bound_check;
   int bound_checked;
+  int bound_unknown;
   int bound_worst_margin;
   int tuser_checked;
   longint delivered_frames;
@@ -155,6 +162,7 @@ class lub_scoreboard;
             result.outcomes[0], frame.first_cycle
         )) begin
       foreach (result.outcomes[0].queues[i]) begin
+        if (result.copy_maybe.exists(result.outcomes[0].queues[i])) continue;
         key = frame.port * 128 + result.outcomes[0].queues[i];
         expected[key].push_back(frame.id);
       end
@@ -231,6 +239,7 @@ class lub_scoreboard;
     expected.delete();
     last_queue_arrival.delete();
     last_flow_arrival.delete();
+    copy_outcome.delete();
     foreach (history[p]) history[p].delete();
     foreach (histogram[c, b]) histogram[c][b] = 0;
     model.core_reset();
@@ -356,6 +365,7 @@ class lub_scoreboard;
     bound_applies = 1'b1;
     foreach (result.outcomes[i]) begin
       if (result.outcomes[i].drop != DROP_NONE) continue;
+      if (copy_outcome.exists(id) && copy_outcome[id] != result.outcomes[i]) continue;
       foreach (result.outcomes[i].queues[j]) begin
         int candidate;
         bit in_order;
@@ -380,11 +390,23 @@ class lub_scoreboard;
            ));
       return;
     end
-    if (result.sent_queues.exists(queue)) begin
-      fail($sformatf("port %0d sent %s twice", port, frame.describe()));
-      return;
+    foreach (result.sent_queues[sent_queue]) begin
+      if (sent_queue / NumPrios == port) begin
+        fail($sformatf("port %0d sent %s twice", port, frame.describe()));
+        return;
+      end
     end
     result.sent_queues[queue] = 1'b1;
+
+    // a frame of the commit window has as many copies as the epoch it took gives it, and a copy
+    // that may have been refused counts once it is seen
+    model.release_copy(result, queue);
+    if (result.copy_maybe.exists(queue)) result.copy_maybe.delete(queue);
+    if (!copy_outcome.exists(id)) begin
+      copy_outcome[id] = outcome;
+      result.taken = outcome;
+    end
+    result.copies_left = copies_expected(result, outcome);
     if (result.flushed.exists(queue)) begin
       fail($sformatf(
            "port %0d sent %s after its queue %0d was flushed", port, frame.describe(), queue));
@@ -432,6 +454,7 @@ class lub_scoreboard;
       fail($sformatf("port %0d sent %s out of flow order", port, frame.describe()));
     end
     last_flow_arrival[flow_key] = result.arrival;
+    if (outcome.entry.kind == KIND_MULTICAST) multicast_flow_checked++;
 
     // residence stamp
     residence = present_cycle - frame.last_cycle;
@@ -483,7 +506,7 @@ class lub_scoreboard;
       check_bound(record);
     end
     history[port].push_back(record);
-    if (history[port].size() > 64) void'(history[port].pop_front());
+    if (history[port].size() > HistoryDepth) void'(history[port].pop_front());
 
     // histogram bin of the reported residence time
     begin
@@ -510,11 +533,20 @@ class lub_scoreboard;
     if (result.delivered_copies + result.flushed.size() >= result.copies_left) done(result);
   endfunction
 
-  // the last copy has left or was flushed: the charges return and the bytes are no longer needed
+  function int copies_expected(lub_model_frame result, lub_outcome outcome);
+    int count;
+    count = 0;
+    foreach (outcome.queues[i]) if (!result.copy_maybe.exists(outcome.queues[i])) count++;
+    return count;
+  endfunction
+
+  // the last copy has left or was flushed: the charges return and the bytes are no longer needed,
+  // unless a copy that may have been refused can still come
   function void done(lub_model_frame result);
     model.release_frame(result);
     open_frames.delete(result.id);
-    if (sent.exists(result.id)) begin
+    copy_outcome.delete(result.id);
+    if (sent.exists(result.id) && result.copy_maybe.size() == 0) begin
       sent[result.id].data.delete();
       sent[result.id].keeps.delete();
       sent[result.id].idle_after.delete();
@@ -527,6 +559,13 @@ class lub_scoreboard;
     int bound;
     longint residence;
     lower = 0;
+
+    // a port that sent more frames than the history holds since the frame came in gives no bound
+    if (history[record.port].size() >= HistoryDepth &&
+        history[record.port][0].end_cycle >= record.in_cycle) begin
+      bound_unknown++;
+      return;
+    end
     for (int i = 0; i < history[record.port].size(); i++) begin
       lub_egress_record other;
       other = history[record.port][i];
@@ -582,6 +621,11 @@ class lub_scoreboard;
                   queue
               )) begin
             result.flushed[queue] = 1'b1;
+            model.release_copy(result, queue);
+            if (result.copy_maybe.exists(queue)) begin
+              result.copy_maybe.delete(queue);
+              result.copies_left++;
+            end
             if (result.delivered_copies + result.flushed.size() >= result.copies_left) begin
               finished.push_back(result);
             end
@@ -783,7 +827,7 @@ class lub_scoreboard;
         continue;
       end
       dropped = result.delivered_copies == 0 && result.flushed.size() == 0;
-      outcome = model.charged_outcome(result);
+      outcome = result.taken != null ? result.taken : model.charged_outcome(result);
       if (dropped) begin
         if (result.verdict == VERDICT_ADMIT && !quiet) begin
           fail($sformatf("frame %0d of port %0d was never sent", id, result.port));
@@ -792,7 +836,9 @@ class lub_scoreboard;
         admission_drops++;
         if (!quiet) coverage.sample_drop(DROP_ADMISSION);
         if (outcome != null) begin
-          queues[outcome.charge_queue].drop_frames++;
+          // a multicast frame whose copies were all refused names no queue
+          if (result.copy_maybe.size() > 0) queues[outcome.charge_queue].drop_frames_extra++;
+          else queues[outcome.charge_queue].drop_frames++;
           if (outcome.lossless) lossless_drops++;
         end
         continue;
