@@ -42,7 +42,7 @@ Each frame carries the ingress port and a unique frame number in its source MAC 
 Reference model
 ---------------
 
-``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
+``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit with its old queues and the frames its fences may count. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
 
 Checks
 ------
@@ -65,9 +65,13 @@ The interface specification leaves some outcomes open, and the model then accept
 
 * A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
-* The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A frame is expected to be admitted only if it also fits with a margin of 16 cells on every budget. Otherwise either outcome is accepted, and a frame that never leaves is counted as dropped by admission.
+* The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A release reaches admission two cycles after the read and a drop may be decided against the occupancy of any of the last few cycles, so a frame is expected to be admitted only if it also fits with a margin of 16 cells on every budget, eight cycles of releases at one cell a cycle in each direction.
+* A frame is expected to be dropped by admission only if it does not fit even with every cell that the design may already have freed or never taken given back to every budget: the frame on the wire of each egress port and a whole frame for each port on which one may have started behind it, the frames whose outcome is not yet known, the last two cells of each frame that ended within 24 cycles, and the margin. Either outcome is accepted for the frames between the two bounds, and their number is printed as ``METRIC uncertain_frames``. A frame that never leaves is counted as dropped by admission.
+* The model learns the outcome of such a frame. It was kept when it leaves, and it was dropped when a later frame of its ingress port leaves the queue before it. The charges of a dropped frame are returned at once, and a kept frame that the model had not charged is charged until its last copy leaves.
+* Partition changes are carved at times the specification leaves open. Until its pending register reads clear, the carved amount of an item lies anywhere between the amount it had and its target, and an item moved to another pool keeps its old amount there. A frame is expected to be admitted only at the least favourable end, with the limits at their low end and the carves counted against shared space at their high end, and is charged when it fits at the most favourable end.
 * A lossless frame that begins in a commit window may take either epoch, so its residence bound is checked only when every queue it may have taken on its port is lossless, strict and not held.
 * Admission decides cells in arrival order, so a lossy frame is expected to be admitted only if it still fits after every other frame still arriving when it ends has taken, in the same pool and queue, every cell it could have received by then (one beat a cycle, at most its length). A lossy frame that fits only without those cells may be dropped, and either outcome is accepted for it as above.
+* A hold ends some time after the last frame its fences count has started, and the specification bounds neither that time nor the time from a frame's start to its first beat out. A frame is taken as surely counted when it has one epoch, is expected to be admitted, sits in an old queue of the hold and ended 64 cycles or more before the COMMIT write that accepted the hold. A commit whose staged entries meet a hold (the same key, a PCP hold of the port of a staged flow entry, or a flow hold of the port of a staged PCP entry) is expected to be refused with HOLD_PENDING while a surely counted frame has not left and its priority has been paused since it arrived. It is expected to be accepted once every frame the fences may count has left 1,024 cycles or more before the COMMIT write. Between the two either outcome is accepted, counted as ``METRIC hold_uncertain``, and an acceptance obliges every surely counted frame to leave within 2,048 cycles of it. The same rule decides BUSY for a hold 32,768 or more epochs old.
 * A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queue pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked, and remaps keep the flow on its egress port.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
@@ -161,8 +165,11 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
    * - recfg_random
-     - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list).
-     - Crossing time, no lossless drop, per-flow order and counters.
+     - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list). A key whose hold may stand is staged one time in four, and a PCP entry is not staged while a flow hold of its port may stand.
+     - Crossing time, HOLD_PENDING against the model, no lossless drop, per-flow order and counters.
+   * - recfg_pcp_over_flow_hold
+     - A flow's entry removed under load while its frames wait in a paused queue, then the PCP entry that is its fallback moved to another queue, and committed again after the pause has lifted and the hold has ended.
+     - HOLD_PENDING from the model while the removal hold stands, the same commit accepted after it ends, and the flow's frames complete and in order on its egress port.
 
 The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
 
@@ -196,7 +203,7 @@ Targets
    * - Zero lossless drops under 1,000 random reconfigurations at full load
      - Lossless frames dropped, from the scoreboard
      - recfg_random with ``+RECFG_OPS=1000``
-     - none in 1,000 committed operations (149 more refused), no order fault, crossing at most 1,160 cycles
+     - none in 1,000 committed operations (65 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,157 cycles
 
 The test list runs recfg_random with 500 operations to keep the suite short. The 1,000-operation run was made once with the plusarg.
 
@@ -345,24 +352,24 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
      - The flood is limited by the DU ingress rate.
+   * - recfg_pcp_over_flow_hold
+     - A commit that moves the PCP fallback of a flow whose removal hold still stands is accepted instead of refused with HOLD_PENDING, and the flow's newer frames then leave before its older ones.
+     - The refusal of a PCP entry over a flow hold of its port is not yet built in the design.
    * - \-
-     - When a flow entry has been removed and its hold still stands, a later commit that moves the port's PCP fallback for that flow sends the flow's newer frames to the new fallback, where the removal hold does not park them, so the flow's order across the two commits is not kept. No test covers it.
-     - A hold appends its side list to one queue. Refusing such a PCP change while the hold stands would need a specification decision.
+     - recfg_random does not stage a PCP entry while a flow hold of its port may stand, so the refusal of such a commit is checked only by recfg_pcp_over_flow_hold.
+     - The design does not refuse it yet, and the test would fail on every such commit.
+   * - \-
+     - The reference model expects an admission drop only when a frame does not fit even without every frame whose outcome it does not yet know, so while such frames wait behind a pause most drops at a full pool stay in the either-outcome band (62 frames in review_partition_change, two of which were kept).
+     - The outcome of a frame is learned only when it or a later frame of its port leaves its queue.
+   * - \-
+     - The reference model accepts HOLD_PENDING until 1,024 cycles after the last frame a hold's fences may count has left, and an acceptance while every surely counted frame leaves within 2,048 cycles of it, because the specification bounds neither the end of a hold after its last fenced frame starts nor a frame's start before its first beat out.
+     - Conservative window for a bound the specification does not give.
    * - \-
      - The reference model keeps remap epochs under 20-bit keys, so a PCP key can share its value with the key of a flow whose identifier is 0 to 7, which can make the model accept a frame as possibly held when it was not.
      - The model can only be too lenient here, never fail a correct design.
-   * - \-
-     - In recfg_random a PCP hold (port 8, PCP 0) was seen standing for 30,000 cycles or more after the testbench had estimated its end, so the test accepts HOLD_PENDING for a flow entry of a port whose PCP hold it saw end. Whether the hold lasts too long or the estimate is early is not known.
-     - Open. The testbench does not see the fence of a hold.
    * - \-
      - The protocol models still select, by their constants, the design as it was before the fixes of their four faults. Runs with the fixed values took over five minutes on two cores (the pipeline model passed in 501 s), and the liveness proof of the message model did not finish.
      - The models are not yet cut down to run within five minutes at the fixed values.
    * - \-
      - recfg_refusals stops making progress under Verilator after its third round of a staging command followed at once by a commit (no output for 300 s), while it passes on the simulator, so make coverage leaves it out.
      - Open. STAGING is reached only by timing, and the race may resolve differently under Verilator in a way the test does not handle.
-   * - \-
-     - The reference model computes free shared space from the partition targets, not the carved amounts, so while a shrink below occupancy is pending it can overestimate free cells by the shrink and expect a lossy frame that the design rightly drops.
-     - The model does not follow the carve.
-   * - \-
-     - A lossy frame for which either outcome is accepted stays charged in the model if the design dropped it, and is not charged if the design kept it, so the model can be optimistic by up to one frame's cells afterwards.
-     - The model does not learn an uncertain frame's outcome.

@@ -319,6 +319,27 @@ package lub_model_pkg;
     int reset_era;
   endclass
 
+  // a remap hold of an accepted commit and the frames its fences may count
+  class lub_model_hold;
+    int log_key;
+    int epoch;
+    int old_queues[$];
+    longint accept_cycle;
+    longint fence_cycle;
+    bit fenced[int];
+    bit certain[int];
+    longint last_left;
+  endclass
+
+  // a commit that met a hold which may have stood: once every surely fenced frame it waited
+  // for has left, the hold surely stood at the checks if one of them left after the deadline
+  class lub_hold_judgement;
+    int error;
+    longint deadline;
+    bit waiting[int];
+    bit stood;
+  endclass
+
   class lub_model;
     bit mcast_en;
     bit shaper_en;
@@ -379,6 +400,9 @@ package lub_model_pkg;
       this.hist_en = hist_en;
       admission_slack = 16;
       reset_era = 0;
+      uncertain_frames = 0;
+      hold_uncertain = 0;
+      hold_stood = 0;
       core_reset();
     endfunction
 
@@ -420,6 +444,8 @@ package lub_model_pkg;
       remap_epoch.delete();
       remap_epochs.delete();
       hold_end.delete();
+      reset_holds();
+      reset_carve();
       foreach (queue_min_used[q]) begin
         queue_min_used[q] = 0;
         queue_shared_used[q] = 0;
@@ -746,7 +772,8 @@ package lub_model_pkg;
     int remap_epochs[int][$];
     longint hold_end[int][int];
 
-    function void commit_accept();
+    function void commit_accept(longint cycle = 0);
+      make_holds(cycle);
       foreach (log_keys[i]) begin
         if (makes_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow)) begin
           remap_epoch[log_keys[i][19:0]] = (epoch + 1) & 16'hFFFF;
@@ -755,6 +782,7 @@ package lub_model_pkg;
       end
       epoch = (epoch + 1) & 16'hFFFF;
       regs[epoch&1] = shadow.copy();
+      carve_commit(regs[epoch&1]);
       commit_pending = 1'b1;
     endfunction
 
@@ -769,6 +797,218 @@ package lub_model_pkg;
     function int log_size();
       return log_keys.size();
     endfunction
+
+    // remap holds
+
+    // a hold ends some time after the last frame its fences count has started; the
+    // specification bounds neither that delay nor the time from a frame's start to its first
+    // beat out, so both are taken wide
+    localparam longint HoldEndLag = 1024;
+    localparam longint StartLag = 2048;
+
+    lub_model_hold holds[$];
+    bit live[int];
+    longint queue_last_left[NumQueues];
+    lub_hold_judgement judgements[$];
+    int hold_uncertain;
+    int hold_stood;
+
+    function void reset_holds();
+      holds.delete();
+      live.delete();
+      judgements.delete();
+      foreach (queue_last_left[q]) queue_last_left[q] = 0;
+    endfunction
+
+    function void make_holds(longint cycle);
+      lub_model_hold hold;
+      foreach (log_keys[i]) begin
+        if (!makes_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow))
+          continue;
+        hold = new();
+        hold.log_key = log_keys[i];
+        hold.epoch = (epoch + 1) & 16'hFFFF;
+        key_queues(bank[epoch&1], regs[epoch&1], log_keys[i], hold.old_queues);
+        hold.accept_cycle = cycle;
+        hold.fence_cycle = -1;
+        holds.push_back(hold);
+      end
+    endfunction
+
+    // the commit has completed: every frame that ended by now and may sit in an old queue may
+    // be counted by the fence, and those enqueued before the acceptance surely are
+    function void fence_holds(longint cycle);
+      foreach (holds[h]) begin
+        lub_model_hold hold;
+        hold = holds[h];
+        if (hold.fence_cycle >= 0) continue;
+        hold.fence_cycle = cycle;
+        hold.last_left = 0;
+        foreach (hold.old_queues[q]) begin
+          if (queue_last_left[hold.old_queues[q]] > hold.last_left)
+            hold.last_left = queue_last_left[hold.old_queues[q]];
+        end
+        foreach (live[id]) begin
+          lub_model_frame frame;
+          frame = frames[id];
+          if (frame.reset_era != reset_era || frame.last_cycle > cycle) continue;
+          foreach (frame.outcomes[i]) begin
+            if (frame.outcomes[i].drop != DROP_NONE) continue;
+            foreach (frame.outcomes[i].queues[j]) begin
+              int queue;
+              queue = frame.outcomes[i].queues[j];
+              if (!(queue inside {hold.old_queues}) || frame.sent_queues.exists(queue) ||
+                  frame.flushed.exists(queue)) begin
+                continue;
+              end
+              hold.fenced[id] = 1'b1;
+              if (frame.outcomes.size() == 1 && frame.verdict == VERDICT_ADMIT &&
+                  frame.last_cycle + 64 <= hold.accept_cycle &&
+                  !held(frame.outcomes[i], frame.first_cycle)) begin
+                hold.certain[id] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    endfunction
+
+    // a frame has left a queue for good; returns a message when a commit was accepted over a
+    // hold that this frame, not yet started at the checks, kept standing
+    function string frame_left(lub_model_frame frame, int queue, longint cycle);
+      if (cycle > queue_last_left[queue]) queue_last_left[queue] = cycle;
+      foreach (holds[h]) begin
+        if (!holds[h].fenced.exists(frame.id) || !(queue inside {holds[h].old_queues})) continue;
+        holds[h].fenced.delete(frame.id);
+        holds[h].certain.delete(frame.id);
+        if (cycle > holds[h].last_left) holds[h].last_left = cycle;
+      end
+      return judge(frame.id, cycle);
+    endfunction
+
+    // a frame dropped or flushed is no longer waited for
+    function void frame_gone(lub_model_frame frame, longint cycle);
+      foreach (holds[h]) begin
+        if (!holds[h].fenced.exists(frame.id)) continue;
+        holds[h].fenced.delete(frame.id);
+        holds[h].certain.delete(frame.id);
+        if (cycle > holds[h].last_left) holds[h].last_left = cycle;
+      end
+      void'(judge(frame.id, cycle));
+    endfunction
+
+    // a commit met a hold that may have stood; error is what the design returned
+    function void await_judgement(int error, int waiting[$], longint cycle);
+      lub_hold_judgement judgement;
+      judgement = new();
+      judgement.error = error;
+      judgement.deadline = cycle + StartLag;
+      foreach (waiting[i]) judgement.waiting[waiting[i]] = 1'b1;
+      judgements.push_back(judgement);
+      void'(judge(-1, cycle));
+    endfunction
+
+    // settles the judgements that a frame leaving at a cycle decides; the frame -1 only lets
+    // time pass
+    function string judge(int id, longint cycle);
+      string message;
+      message = "";
+      for (int j = judgements.size() - 1; j >= 0; j--) begin
+        lub_hold_judgement judgement;
+        judgement = judgements[j];
+        if (judgement.waiting.exists(id)) begin
+          judgement.waiting.delete(id);
+          if (cycle > judgement.deadline) judgement.stood = 1'b1;
+        end
+        if (cycle > judgement.deadline && judgement.waiting.num() > 0) judgement.stood = 1'b1;
+        if (!judgement.stood && judgement.waiting.num() > 0) continue;
+        if (judgement.stood) begin
+          hold_stood++;
+          if (judgement.error == COMMIT_OK) begin
+            message = $sformatf(
+                "a commit was accepted while a hold stood: a frame it fenced had not started by %0d",
+                judgement.deadline);
+          end
+        end else hold_uncertain++;
+        judgements.delete(j);
+      end
+      return message;
+    endfunction
+
+    function bit hold_ended(lub_model_hold hold, longint cycle);
+      return hold.fence_cycle >= 0 && hold.fenced.num() == 0 &&
+          hold.last_left + HoldEndLag < cycle;
+    endfunction
+
+    // every hold of a key has surely ended by a cycle; those are dropped, and later frames of
+    // the key are checked in full
+    function bit key_released(int log_key, longint cycle);
+      bit released;
+      released = 1'b1;
+      for (int h = holds.size() - 1; h >= 0; h--) begin
+        if (holds[h].log_key != log_key) continue;
+        if (!hold_ended(holds[h], cycle)) begin
+          released = 1'b0;
+          continue;
+        end
+        hold_end[log_key&32'hF_FFFF][holds[h].epoch] = cycle;
+        holds.delete(h);
+      end
+      return released;
+    endfunction
+
+    function void sweep_holds(longint cycle);
+      int keys[$];
+      foreach (holds[h]) if (!(holds[h].log_key inside {keys})) keys.push_back(holds[h].log_key);
+      foreach (keys[i]) void'(key_released(keys[i], cycle));
+    endfunction
+
+    // holds that refuse a logged key: its own, for a flow entry those of the PCP entries of its
+    // port, and for a PCP entry those of the flow entries of its port
+    function bit blocks(int log_key, lub_model_hold hold);
+      if (hold.log_key == log_key) return 1'b1;
+      return hold.log_key[19:16] == log_key[19:16] && hold.log_key[20] != log_key[20];
+    endfunction
+
+    // HOLD_PENDING for the staged entries at a commit written at a cycle: 0 when every hold that
+    // refuses them has ended, 1 when one may stand; waiting gets the frames surely fenced by a
+    // hold that may stand and not yet seen to leave
+    function int holds_pending(longint cycle, ref int waiting[$]);
+      int pending;
+      pending = 0;
+      waiting.delete();
+      foreach (log_keys[i]) begin
+        foreach (holds[h]) begin
+          if (!blocks(log_keys[i], holds[h]) || hold_ended(holds[h], cycle)) continue;
+          pending = 1;
+          foreach (holds[h].certain[id]) if (!(id inside {waiting})) waiting.push_back(id);
+        end
+      end
+      return pending;
+    endfunction
+
+    function bit flow_hold_stands(int port, longint cycle);
+      foreach (holds[h]) begin
+        if (!holds[h].log_key[20] && holds[h].log_key[19:16] == port && !hold_ended(holds[h], cycle))
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // a standing hold 32,768 or more epochs old: 0 none, 1 one that may stand
+    function int aged_holds(longint cycle, ref int waiting[$]);
+      int aged;
+      aged = 0;
+      waiting.delete();
+      foreach (holds[h]) begin
+        if (((epoch - holds[h].epoch) & 32'hFFFF) < 32'h8000 || hold_ended(holds[h], cycle))
+          continue;
+        aged = 1;
+        foreach (holds[h].certain[id]) if (!(id inside {waiting})) waiting.push_back(id);
+      end
+      return aged;
+    endfunction
+
 
     // frame checks
     function frame_status_e check_frame(int bytes_per_beat, bit [63:0] keeps[$], bit tuser,
@@ -869,14 +1109,11 @@ package lub_model_pkg;
       return result;
     endfunction
 
-    // free shared cells of a pool
-    function int free_shared(int pool);
+    // free shared cells of a pool: its size less the carved minimums and reservations and the
+    // shared cells charged, at the low or the high end of the carves
+    function int free_shared(int pool, bit optimistic);
       int space;
-      lub_staged staged;
-      staged = active_regs();
-      space  = staged.pool_size[pool];
-      foreach (staged.queue_min[q]) if (staged.queue_pool[q] == pool) space -= staged.queue_min[q];
-      foreach (staged.resv[g]) if (staged.resv_pool[g] == pool) space -= staged.resv[g];
+      space = carved_pool_size(pool, optimistic) - carved_in_pool(pool, optimistic);
       space -= pool_shared_used[pool];
       return space < 0 ? 0 : space;
     endfunction
@@ -886,8 +1123,216 @@ package lub_model_pkg;
       return free >> (6 - alpha[queue]);
     endfunction
 
+    // partition carves
+
+    // each item's carved amount lies between lo and hi until the design shows it settled; a
+    // minimum or reservation moved to another pool keeps up to old_hi carved in its old pool
+    int pool_lo[NumPools];
+    int pool_hi[NumPools];
+    int qmin_lo[NumQueues];
+    int qmin_hi[NumQueues];
+    int qmin_pool[NumQueues];
+    int qmin_old_pool[NumQueues];
+    int qmin_old_hi[NumQueues];
+    int resv_lo[NumGroups];
+    int resv_hi[NumGroups];
+    int resv_pool[NumGroups];
+    int resv_old_pool[NumGroups];
+    int resv_old_hi[NumGroups];
+    int headroom_lo[NumPortPrios];
+    int headroom_hi[NumPortPrios];
+    int uncertain_frames;
+
+    function void reset_carve();
+      settle_carve(active_regs());
+    endfunction
+
+    function void settle_carve(lub_staged target);
+      foreach (pool_lo[k]) begin
+        pool_lo[k] = target.pool_size[k];
+        pool_hi[k] = target.pool_size[k];
+      end
+      foreach (qmin_lo[q]) settle_queue_min(q);
+      foreach (resv_lo[g]) settle_resv(g);
+      foreach (headroom_lo[i]) begin
+        headroom_lo[i] = target.pp_headroom[i];
+        headroom_hi[i] = target.pp_headroom[i];
+      end
+    endfunction
+
+    function void settle_queue_min(int queue);
+      qmin_lo[queue] = active_regs().queue_min[queue];
+      qmin_hi[queue] = qmin_lo[queue];
+      qmin_pool[queue] = active_regs().queue_pool[queue];
+      qmin_old_hi[queue] = 0;
+    endfunction
+
+    function void settle_resv(int group);
+      resv_lo[group] = active_regs().resv[group];
+      resv_hi[group] = resv_lo[group];
+      resv_pool[group] = active_regs().resv_pool[group];
+      resv_old_hi[group] = 0;
+    endfunction
+
+    // a shrink is used at once and its carve may stay until the charges fall; a growth is
+    // carved as the pool has room; an item moved to another pool starts from zero there
+    function void carve_commit(lub_staged target);
+      foreach (pool_lo[k]) widen(pool_lo[k], pool_hi[k], target.pool_size[k]);
+      foreach (headroom_lo[i]) widen(headroom_lo[i], headroom_hi[i], target.pp_headroom[i]);
+      foreach (qmin_lo[q]) begin
+        if (target.queue_pool[q] != qmin_pool[q]) begin
+          qmin_old_pool[q] = qmin_pool[q];
+          if (qmin_hi[q] > qmin_old_hi[q]) qmin_old_hi[q] = qmin_hi[q];
+          qmin_pool[q] = target.queue_pool[q];
+          qmin_lo[q] = 0;
+          qmin_hi[q] = target.queue_min[q];
+        end else widen(qmin_lo[q], qmin_hi[q], target.queue_min[q]);
+      end
+      foreach (resv_lo[g]) begin
+        if (target.resv_pool[g] != resv_pool[g]) begin
+          resv_old_pool[g] = resv_pool[g];
+          if (resv_hi[g] > resv_old_hi[g]) resv_old_hi[g] = resv_hi[g];
+          resv_pool[g] = target.resv_pool[g];
+          resv_lo[g] = 0;
+          resv_hi[g] = target.resv[g];
+        end else widen(resv_lo[g], resv_hi[g], target.resv[g]);
+      end
+    endfunction
+
+    function void widen(ref int lo, ref int hi, input int target);
+      if (target < lo) lo = target;
+      if (target > hi) hi = target;
+    endfunction
+
+    // pending registers read as clear: those carves are at their targets
+    function void carve_read(bit [15:0] addr, bit [31:0] value);
+      if (addr == RegPartPending && !value[0]) settle_carve(active_regs());
+      else if (addr == RegStatus && value[0] && !value[3]) settle_carve(active_regs());
+      else if (addr == RegResvPending) begin
+        foreach (resv_lo[g]) if (!value[g]) settle_resv(g);
+      end else if (addr >= RegQminPending && addr < RegQminPending + 12) begin
+        for (int b = 0; b < 32; b++) begin
+          int queue;
+          queue = (addr - RegQminPending) / 4 * 32 + b;
+          if (queue < NumQueues && !value[b]) settle_queue_min(queue);
+        end
+      end
+    endfunction
+
+    // admission limits: the smaller of target and carve
+    function int min_limit(int queue, bit optimistic);
+      int carved;
+      carved = optimistic ? qmin_hi[queue] : qmin_lo[queue];
+      return carved < active_regs().queue_min[queue] ? carved : active_regs().queue_min[queue];
+    endfunction
+
+    function int resv_limit(int group, bit optimistic);
+      int carved;
+      carved = optimistic ? resv_hi[group] : resv_lo[group];
+      return carved < active_regs().resv[group] ? carved : active_regs().resv[group];
+    endfunction
+
+    function int headroom_limit(int index, bit optimistic);
+      int carved;
+      carved = optimistic ? headroom_hi[index] : headroom_lo[index];
+      return carved < active_regs().pp_headroom[index] ? carved : active_regs().pp_headroom[index];
+    endfunction
+
+    function int carved_pool_size(int pool, bit optimistic);
+      int carved;
+      carved = optimistic ? pool_hi[pool] : pool_lo[pool];
+      return carved < active_regs().pool_size[pool] ? carved : active_regs().pool_size[pool];
+    endfunction
+
+    // minimums and reservations carved in a pool: the fewest when optimistic
+    function int carved_in_pool(int pool, bit optimistic);
+      int carved;
+      carved = 0;
+      foreach (qmin_lo[q]) begin
+        if (qmin_pool[q] == pool) carved += optimistic ? qmin_lo[q] : qmin_hi[q];
+        if (qmin_old_pool[q] == pool && !optimistic) carved += qmin_old_hi[q];
+      end
+      foreach (resv_lo[g]) begin
+        if (resv_pool[g] == pool) carved += optimistic ? resv_lo[g] : resv_hi[g];
+        if (resv_old_pool[g] == pool && !optimistic) carved += resv_old_hi[g];
+      end
+      return carved;
+    endfunction
+
+    // a frame that does not fit, with the frames that may have been dropped or already read
+    // taken out and a credit of cells on every budget, at the high end of the carves, is surely
+    // dropped
+    function void sure_drop(lub_model_frame frame, int credit, int read_ids[$]);
+      lub_outcome result;
+      lub_model_frame out[$];
+      bit fits;
+      result = frame.outcomes[0];
+      if (frame.charged || result.drop != DROP_NONE) return;
+      foreach (live[id]) begin
+        if (frames[id].charged && (id inside {read_ids} ||
+            (frames[id].verdict == VERDICT_MAYBE && frames[id].delivered_copies == 0)))
+          out.push_back(frames[id]);
+      end
+      foreach (out[i]) set_aside(out[i], 1'b1);
+      fits = charge(frame, result, -credit, 1'b1);
+      if (fits) uncharge(frame, result);
+      foreach (out[i]) set_aside(out[i], 1'b0);
+      if (fits) return;
+      frame.verdict = VERDICT_DROP;
+      live.delete(frame.id);
+      uncertain_frames--;
+    endfunction
+
+    // takes a frame's charges out for a moment and puts them back
+    budget_e aside[int][$];
+
+    function void set_aside(lub_model_frame frame, bit take);
+      lub_outcome result;
+      result = charged_outcome(frame);
+      if (take) begin
+        aside[frame.id] = frame.charges;
+        uncharge(frame, result);
+      end else begin
+        foreach (aside[frame.id][i]) apply(frame, result, aside[frame.id][i], 1);
+        frame.charges = aside[frame.id];
+        frame.charged = 1'b1;
+        aside.delete(frame.id);
+      end
+    endfunction
+
+    // learned outcomes
+
+    // the design dropped a frame the model was unsure of: its charges return
+    function void learn_dropped(lub_model_frame frame);
+      lub_outcome result;
+      if (!frame.charged || frame.released || frame.reset_era != reset_era) return;
+      result = charged_outcome(frame);
+      if (result != null) uncharge(frame, result);
+    endfunction
+
+    // the design kept a frame the model had not charged: it is charged until its last copy
+    // leaves, to the budgets in order and past their limits where the model saw none
+    function void learn_kept(lub_model_frame frame, lub_outcome result);
+      budget_e budget;
+      int index;
+      if (frame.charged || frame.released || frame.reset_era != reset_era) return;
+      index = frame.port * NumPrios + result.entry.cls;
+      frame.charges.delete();
+      for (int c = 0; c < frame.cells; c++) begin
+        if (queue_min_used[result.charge_queue] < min_limit(result.charge_queue, 1'b1))
+          budget = BUDGET_MIN;
+        else if (result.lossless && group_used[result.entry.group] < resv_limit(result.entry.group, 1'b1))
+          budget = BUDGET_RESV;
+        else if (result.lossless) budget = BUDGET_HEADROOM;
+        else budget = BUDGET_SHARED;
+        apply(frame, result, budget, 1);
+        frame.charges.push_back(budget);
+      end
+      frame.charged = 1'b1;
+    endfunction
+
     // charges of a frame's cells; returns 0 when a cell found no budget
-    function bit charge(lub_model_frame frame, lub_outcome result, int slack);
+    function bit charge(lub_model_frame frame, lub_outcome result, int slack, bit optimistic);
       lub_staged staged;
       int queue;
       int group;
@@ -904,20 +1349,21 @@ package lub_model_pkg;
       frame.charges.delete();
       for (int c = 0; c < frame.cells; c++) begin
         found = 1'b0;
-        if (queue_min_used[queue] + slack < staged.queue_min[queue]) begin
+        if (queue_min_used[queue] + slack < min_limit(queue, optimistic)) begin
           budget = BUDGET_MIN;
           found  = 1'b1;
-        end else if (result.lossless && group_used[group] + slack < staged.resv[group]) begin
+        end else if (result.lossless && group_used[group] + slack < resv_limit(group, optimistic)) begin
           budget = BUDGET_RESV;
           found  = 1'b1;
         end else if (!result.lossless) begin
-          free = free_shared(pool) - slack;
+          free = free_shared(pool, optimistic) - slack;
           if (free > 0 && queue_shared_used[queue] + slack < shared_limit(queue, free)) begin
             budget = BUDGET_SHARED;
             found  = 1'b1;
           end
         end
-        if (!found && result.lossless && pp_headroom_used[index] + slack < staged.pp_headroom[index]) begin
+        if (!found && result.lossless &&
+            pp_headroom_used[index] + slack < headroom_limit(index, optimistic)) begin
           budget = BUDGET_HEADROOM;
           found  = 1'b1;
         end
@@ -1014,17 +1460,23 @@ package lub_model_pkg;
         return frame;
       end
       frame.drop = DROP_NONE;
+      live[frame.id] = 1'b1;
       result = frame.outcomes[0].drop == DROP_NONE ? frame.outcomes[0] : frame.outcomes[1];
       frame.copies_left = result.queues.size();
-      // the verdict takes a margin because cells of other ports interleave and releases come earlier
-      margin = charge(frame, result, admission_slack);
+      // the verdict keeps a margin for the releases of the last few cycles, which a drop may not
+      // yet have seen, at the low end of every carve still moving
+      margin = charge(frame, result, admission_slack, 1'b0);
       if (margin) uncharge(frame, result);
       // a lossy frame must also leave room for the frames still arriving
       if (margin && drops == 0 && !result.lossless) begin
         frame.open_band = !fits_with_open(frame, result, admission_slack);
         margin = !frame.open_band;
       end
-      if (charge(frame, result, 0)) begin
+      if (!margin) uncertain_frames++;
+
+      // a frame that may have been kept stays charged, at the high end of the carves, until the
+      // design shows its outcome
+      if (charge(frame, result, 0, 1'b1)) begin
         frame.verdict = (margin && drops == 0) ? VERDICT_ADMIT : VERDICT_MAYBE;
       end else begin
         frame.verdict = VERDICT_MAYBE;
@@ -1078,9 +1530,9 @@ package lub_model_pkg;
       pool = staged.queue_pool[queue];
       min_used = queue_min_used[queue] + open_queue_cells[queue];
       shared_used = queue_shared_used[queue] + open_queue_cells[queue];
-      pool_free = free_shared(pool) - open_pool_cells[pool];
+      pool_free = free_shared(pool, 1'b0) - open_pool_cells[pool];
       for (int c = 0; c < frame.cells; c++) begin
-        if (min_used + slack < staged.queue_min[queue]) begin
+        if (min_used + slack < min_limit(queue, 1'b0)) begin
           min_used++;
           continue;
         end
@@ -1114,6 +1566,7 @@ package lub_model_pkg;
       lub_outcome result;
       if (frame.released) return;
       frame.released = 1'b1;
+      live.delete(frame.id);
       if (!frame.charged || frame.reset_era != reset_era) return;
       result = charged_outcome(frame);
       if (result != null) uncharge(frame, result);

@@ -5,6 +5,7 @@ class lub_egress_monitor;
   int bytes_per_beat;
   int ready_percent;
   bit presented;
+  bit identified;
   longint present_cycle;
   bit [15:0] first_tuser;
   byte unsigned data[$];
@@ -35,6 +36,7 @@ class lub_egress_monitor;
         data.delete();
         beats = 0;
         presented = 1'b0;
+        identified = 1'b0;
       end else begin
         sample ();
       end
@@ -47,6 +49,7 @@ class lub_egress_monitor;
     bit contiguous;
     if (vif.m_tvalid && !presented) begin
       presented = 1'b1;
+      scoreboard.egress_started(port);
       present_cycle = cycle_count;
       first_tuser = vif.m_tuser;
     end
@@ -66,6 +69,10 @@ class lub_egress_monitor;
     for (int i = 0; i < bytes_per_beat; i++) begin
       if (keep[i]) data.push_back(vif.m_tdata[8*i+:8]);
     end
+    if (!identified && data.size() >= 12) begin
+      identified = 1'b1;
+      scoreboard.egress_identified(port, {data[8], data[9], data[10], data[11]});
+    end
     beats++;
     beats_seen++;
     if (vif.m_tlast) begin
@@ -74,6 +81,7 @@ class lub_egress_monitor;
       data.delete();
       beats = 0;
       presented = 1'b0;
+      identified = 1'b0;
     end
   endfunction
 

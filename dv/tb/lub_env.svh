@@ -1,12 +1,3 @@
-// a remap hold of an accepted commit; its fence is known once the commit has completed
-class lub_hold;
-  int log_key;
-  int epoch;
-  int old_queues[$];
-  longint accept_cycle;
-  longint fence_cycle;
-endclass
-
 class lub_env;
   virtual lub_port_if port_vif[NumPorts];
   virtual lub_apb_if apb_vif;
@@ -34,8 +25,10 @@ class lub_env;
 
   lub_flow plan[$];
   int epoch;
-  lub_hold holds[$];
+  int hold_refusals_expected;
+  int hold_refusals_seen;
   int last_cross_time[NumPorts];
+  int last_expected;
 
   function new(bit mcast_en, bit shaper_en, bit hist_en);
     this.mcast_en = mcast_en;
@@ -197,12 +190,14 @@ class lub_env;
 
   task read(bit [15:0] addr, output bit [31:0] data);
     apb.reg_read(addr, data);
+    model.carve_read(addr, data);
   endtask
 
   task read_check(bit [15:0] addr);
     bit [31:0] data;
     bit [31:0] expected;
     apb.reg_read(addr, data);
+    model.carve_read(addr, data);
     if (model.predict_read(addr, expected) && data != expected) begin
       fail($sformatf("register %h reads %h, expected %h", addr, data, expected));
     end
@@ -211,6 +206,7 @@ class lub_env;
   task expect_reg(bit [15:0] addr, bit [31:0] expected, bit [31:0] mask = '1, string what = "");
     bit [31:0] data;
     apb.reg_read(addr, data);
+    model.carve_read(addr, data);
     if ((data & mask) != (expected & mask)) begin
       fail($sformatf(
            "%s register %h reads %h, expected %h", what, addr, data & mask, expected & mask));
@@ -224,6 +220,7 @@ class lub_env;
     polls = 0;
     do begin
       apb.reg_read(addr, data);
+      model.carve_read(addr, data);
       polls++;
     end while ((data & mask) != (expected & mask) && polls < limit);
     if ((data & mask) != (expected & mask)) begin
@@ -278,112 +275,54 @@ class lub_env;
       fail($sformatf("abort returned error %0d, expected %0d", error, expected));
   endtask
 
-  // ports with a PCP hold seen to have ended
-  bit pcp_hold_ended[int];
-
-  // remap holds: released once every frame fenced in their old queues has left
+  // every hold of a key has surely ended
   function bit hold_released(int log_key);
-    for (int i = holds.size() - 1; i >= 0; i--) begin
-      if (holds[i].log_key != log_key) continue;
-      if (holds[i].fence_cycle < 0) return 1'b0;
-      if (scoreboard.pending_before(holds[i].old_queues, holds[i].fence_cycle) > 0) return 1'b0;
-      model.hold_end[log_key&32'hF_FFFF][holds[i].epoch] = cycle_count;
-      if (log_key[20]) pcp_hold_ended[log_key[19:16]] = 1'b1;
-      holds.delete(i);
-    end
-    return 1'b1;
+    return model.key_released(log_key, cycle_count);
   endfunction
 
-  // a frame of the old epoch that cannot have left an old queue keeps the hold
-  function bit hold_certain(int log_key);
-    foreach (holds[i]) begin
-      if (holds[i].log_key == log_key &&
-          scoreboard.paused_in_queue(holds[i].old_queues, holds[i].accept_cycle)) begin
-        return 1'b1;
+  function void holds_completed();
+    model.fence_holds(cycle_count);
+  endfunction
+
+  // a frame surely fenced and still waiting behind a pause of its priority has not started
+  function bit surely_waiting(int waiting[$]);
+    foreach (waiting[i]) begin
+      lub_model_frame frame;
+      frame = model.frames[waiting[i]];
+      foreach (frame.outcomes[0].queues[j]) begin
+        int queue;
+        queue = frame.outcomes[0].queues[j];
+        if (!frame.sent_queues.exists(queue) &&
+            scoreboard.paused_throughout(queue / NumPrios, queue % NumPrios, frame.last_cycle,
+                                         cycle_count)) begin
+          return 1'b1;
+        end
       end
     end
     return 1'b0;
   endfunction
 
-  // holds seen to have ended let the later frames of their keys be checked in full
-  function void sweep_holds();
-    int keys[$];
-    foreach (holds[i]) if (!(holds[i].log_key inside {keys})) keys.push_back(holds[i].log_key);
-    foreach (keys[i]) void'(hold_released(keys[i]));
+  // a commit over holds that may stand: refused when a fenced frame surely waits behind a pause,
+  // otherwise either outcome now, judged once the surely fenced frames have left
+  function int hold_outcome(int possible, int waiting[$], int refusal, int error);
+    if (!possible) return COMMIT_OK;
+    if (surely_waiting(waiting)) begin
+      if (refusal == COMMIT_HOLD_PENDING) hold_refusals_expected++;
+      return refusal;
+    end
+    if (error != refusal && error != COMMIT_OK) return COMMIT_OK;
+    model.await_judgement(error, waiting, cycle_count);
+    return error;
   endfunction
 
   function void report_holds();
-    foreach (model.log_keys[i]) begin
-      int keys[$];
-      blocking_keys(model.log_keys[i], keys);
-      $display("staged key %h", model.log_keys[i]);
-      foreach (holds[h]) begin
-        if (!(holds[h].log_key inside {keys})) continue;
-        $display("  hold of key %h", holds[h].log_key);
-        $display("  hold accepted at %0d, fenced at %0d, old queues %p", holds[h].accept_cycle,
-                 holds[h].fence_cycle, holds[h].old_queues);
-        foreach (holds[h].old_queues[q]) scoreboard.report_queue(holds[h].old_queues[q]);
-      end
-      if (model.hold_end.exists(model.log_keys[i] & 32'hF_FFFF))
-        $display("  holds seen ended %p", model.hold_end[model.log_keys[i]&32'hF_FFFF]);
-    end
-  endfunction
-
-  // keys whose holds refuse a staged key: its own, and for a flow entry every held PCP entry
-  // of its port
-  function void blocking_keys(int log_key, ref int keys[$]);
-    keys.delete();
-    keys.push_back(log_key);
-    if (log_key[20]) return;
-    foreach (holds[i]) begin
-      if (holds[i].log_key[20] && holds[i].log_key[19:16] == log_key[19:16] &&
-          !(holds[i].log_key inside {keys})) begin
-        keys.push_back(holds[i].log_key);
-      end
-    end
-  endfunction
-
-  // a standing hold 32,768 or more epochs old refuses commits with BUSY: 1 when certain, 2 when
-  // possible because its end is not yet seen
-  function int aged_hold();
-    int keys[$];
-    int aged;
-    foreach (holds[i]) begin
-      if (((model.epoch - holds[i].epoch) & 32'hFFFF) >= 32'h8000 &&
-          !(holds[i].log_key inside {keys})) begin
-        keys.push_back(holds[i].log_key);
-      end
-    end
-    aged = 0;
-    foreach (keys[i]) begin
-      if (hold_certain(keys[i])) aged = 1;
-      else if (aged == 0 && !hold_released(keys[i])) aged = 2;
-    end
-    return aged;
-  endfunction
-
-  function void holds_completed();
-    foreach (holds[i]) if (holds[i].fence_cycle < 0) holds[i].fence_cycle = cycle_count;
-  endfunction
-
-  // the holds that the staged entries would make
-  function void staged_holds(ref lub_hold made[$]);
-    lub_bank old_bank;
-    lub_staged old_regs;
-    lub_hold hold;
-    made.delete();
-    old_bank = model.bank[model.epoch&1];
-    old_regs = model.regs[model.epoch&1];
-    foreach (model.log_keys[i]) begin
-      if (model.makes_hold(
-              model.log_keys[i], old_bank, old_regs, model.bank[(model.epoch+1)&1], model.shadow
-          )) begin
-        hold = new();
-        hold.log_key = model.log_keys[i];
-        model.key_queues(old_bank, old_regs, model.log_keys[i], hold.old_queues);
-        hold.fence_cycle = -1;
-        made.push_back(hold);
-      end
+    foreach (model.holds[h]) begin
+      $display("hold of key %h, epoch %0d, accepted at %0d, fenced at %0d, old queues %p",
+               model.holds[h].log_key, model.holds[h].epoch, model.holds[h].accept_cycle,
+               model.holds[h].fence_cycle, model.holds[h].old_queues);
+      $display("  %0d fenced frames to leave (%0d surely fenced), last left at %0d",
+               model.holds[h].fenced.num(), model.holds[h].certain.num(), model.holds[h].last_left);
+      foreach (model.holds[h].old_queues[q]) scoreboard.report_queue(model.holds[h].old_queues[q]);
     end
   endfunction
 
@@ -396,20 +335,11 @@ class lub_env;
     int expected_over;
     int expected_index;
     int new_epoch;
-    int held;
-    int aged;
-    int keys[$];
+    int waiting[$];
     bit busy_possible;
-    bit released[int];
     longint start;
-    lub_hold made[$];
     busy_possible = model.commit_pending;
-    expected = model.check_commit(ports, expected_over, expected_index);
-    sweep_holds();
-    foreach (model.log_keys[i]) begin
-      blocking_keys(model.log_keys[i], keys);
-      foreach (keys[k]) released[keys[k]] = hold_released(keys[k]);
-    end
+    model.sweep_holds(cycle_count);
     start = cycle_count;
     scoreboard.open_window();
     apb.commit(ports, new_epoch, error, over, over_index);
@@ -418,48 +348,25 @@ class lub_env;
     if (busy_possible && error != COMMIT_BUSY) begin
       model.commit_complete();
       holds_completed();
-      expected = model.check_commit(ports, expected_over, expected_index);
     end
+    expected = model.check_commit(ports, expected_over, expected_index);
+    if (expected != COMMIT_BUSY &&
+        hold_outcome(model.aged_holds(start, waiting), waiting, COMMIT_BUSY, error) == COMMIT_BUSY)
+      expected = COMMIT_BUSY;
 
-    if (expected != COMMIT_BUSY) begin
-      aged = aged_hold();
-      if (aged == 1 || (aged == 2 && error == COMMIT_BUSY)) expected = COMMIT_BUSY;
-    end
-
-    // HOLD_PENDING is certain while a fenced frame cannot have left, and possible until all have
+    // HOLD_PENDING while a hold that refuses a staged entry may stand
     if (expected == COMMIT_OK) begin
-      held = 0;
-      foreach (model.log_keys[i]) begin
-        blocking_keys(model.log_keys[i], keys);
-        foreach (keys[k]) begin
-          if (released.exists(keys[k]) && released[keys[k]]) continue;
-          if (hold_certain(keys[k])) held = 1;
-          else if (held == 0 && !hold_released(keys[k])) held = 2;
-        end
-      end
-      // a held PCP entry of a staged flow's port may still refuse it after the hold is seen to
-      // end, because what the scoreboard sees leave is only a bound on the fences
-      if (held == 0 && error == COMMIT_HOLD_PENDING) begin
-        foreach (model.log_keys[i]) begin
-          if (model.log_keys[i][20]) continue;
-          if (pcp_hold_ended.exists(model.log_keys[i][19:16])) held = 2;
-        end
-      end
-      if (held == 1 || (held == 2 && error == COMMIT_HOLD_PENDING)) expected = COMMIT_HOLD_PENDING;
+      expected = hold_outcome(model.holds_pending(start, waiting), waiting, COMMIT_HOLD_PENDING,
+                              error);
     end
-
+    if (error == COMMIT_HOLD_PENDING) hold_refusals_seen++;
     if (error == COMMIT_HOLD_PENDING && expected != COMMIT_HOLD_PENDING) report_holds();
 
     // a staging command still running refuses the commit, which only timing can show
     if (staging_ok && error == COMMIT_STAGING) expected = COMMIT_STAGING;
-    if (error == COMMIT_OK && expected == COMMIT_OK) staged_holds(made);
     scoreboard.close_window(error == COMMIT_OK);
-    foreach (made[i]) begin
-      made[i].accept_cycle = start;
-      made[i].epoch = model.epoch;
-      holds.push_back(made[i]);
-    end
     coverage.sample_commit(error);
+    last_expected = expected;
     if (expect_error >= 0 && error != expect_error) begin
       fail($sformatf(
            "commit of ports %h returned error %0d, the test expects %0d", ports, error, expect_error
@@ -746,6 +653,16 @@ class lub_env;
 
   task finish();
     coverage.report();
+    $display("METRIC uncertain_frames=%0d", model.uncertain_frames);
+    begin
+      string late;
+      late = model.judge(-1, cycle_count);
+      if (late != "") fail(late);
+    end
+    $display("METRIC hold_uncertain=%0d", model.hold_uncertain);
+    $display("METRIC hold_stood=%0d", model.hold_stood);
+    $display("METRIC hold_pending_expected=%0d", hold_refusals_expected);
+    $display("METRIC hold_pending_seen=%0d", hold_refusals_seen);
     $display("cycles %0d, register accesses %0d", cycle_count, apb.accesses);
     $display("residence stamps checked %0d, bounds checked %0d, frames delivered %0d",
              scoreboard.tuser_checked, scoreboard.bound_checked, scoreboard.delivered_frames);

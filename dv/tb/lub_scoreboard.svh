@@ -40,9 +40,16 @@ class lub_scoreboard;
   bit open_frames[int];
   lub_frame pending[$];
   bit window_open;
+  longint window_start;
+
+  // egress ports between a first beat and a last, and ingress frames that ended lately
+  bit egress_busy[NumPorts];
+  int egress_id[NumPorts];
+  int recent_ends[$];
 
   // order checks
   int expected[int][$];
+  int awaited[int][$];
   int last_queue_arrival[int];
   int last_flow_arrival[longint];
 
@@ -136,6 +143,18 @@ class lub_scoreboard;
         frame.resync
     );
     if (!frame.resync) coverage.sample_frame(frame);
+    if (result.verdict == VERDICT_MAYBE && result.drop == DROP_ADMISSION &&
+        result.outcomes.size() == 1) begin
+      int read_ids[$];
+      int credit;
+      credit = release_credit(frame, read_ids);
+      model.sure_drop(result, credit, read_ids);
+    end
+    recent_ends.push_back(frame.id);
+    while (model.frames.exists(recent_ends[0]) &&
+           model.frames[recent_ends[0]].last_cycle + 64 < frame.last_cycle) begin
+      void'(recent_ends.pop_front());
+    end
     if (result.verdict == VERDICT_DROP) begin
       coverage.sample_drop(result.drop);
       // the verdict alone fails a frame that comes out, so its bytes are not kept
@@ -151,6 +170,11 @@ class lub_scoreboard;
         offered_cycle.push_back(frame.last_cycle);
       end
     end
+    foreach (result.outcomes[i]) begin
+      foreach (result.outcomes[i].queues[j]) begin
+        awaited[frame.port*128+result.outcomes[i].queues[j]].push_back(frame.id);
+      end
+    end
     if (result.outcomes.size() == 1 && result.verdict == VERDICT_ADMIT && !model.held(
             result.outcomes[0], frame.first_cycle
         )) begin
@@ -159,6 +183,46 @@ class lub_scoreboard;
         expected[key].push_back(frame.id);
       end
     end
+  endfunction
+
+  // what the design may have freed, or never taken, by the time a frame's last cell was decided
+  // and the model still counts: the frame on the wire of each egress port (read_ids when known,
+  // a whole frame otherwise) and one that may have started behind it, and the last cells of
+  // frames whose ends came close enough to be decided after this one
+  function int release_credit(lub_frame frame, ref int read_ids[$]);
+    int credit;
+    bit may_start[NumPorts];
+    credit = model.admission_slack;
+    read_ids.delete();
+    foreach (egress_busy[p]) begin
+      if (!egress_busy[p]) continue;
+      if (egress_id[p] >= 0 && model.frames.exists(egress_id[p])) read_ids.push_back(egress_id[p]);
+      else credit += cells_of(MaxFrame);
+    end
+    foreach (may_start[p]) may_start[p] = 1'b0;
+    foreach (open_frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.reset_era != model.reset_era || result.last_cycle > frame.last_cycle) continue;
+      foreach (result.outcomes[i]) begin
+        foreach (result.outcomes[i].queues[j]) begin
+          int queue;
+          queue = result.outcomes[i].queues[j];
+          if (result.sent_queues.exists(queue) || result.flushed.exists(queue)) continue;
+          if (!paused_throughout(queue / NumPrios, queue % NumPrios, result.last_cycle,
+                                 frame.last_cycle))
+            may_start[queue/NumPrios] = 1'b1;
+        end
+      end
+    end
+    foreach (may_start[p]) if (may_start[p]) credit += cells_of(MaxFrame);
+    foreach (recent_ends[i]) begin
+      if (model.frames.exists(recent_ends[i]) &&
+          model.frames[recent_ends[i]].last_cycle + 24 >= frame.last_cycle) begin
+        credit += 2;
+      end
+    end
+    return credit;
   endfunction
 
   // frames that had begun by the end of this one and that the model has not yet charged
@@ -199,6 +263,7 @@ class lub_scoreboard;
   // commit window: frames that begin in it may take either epoch
   function void open_window();
     window_open = 1'b1;
+    window_start = cycle_count;
     model.commit_window = 1'b1;
   endfunction
 
@@ -206,7 +271,7 @@ class lub_scoreboard;
     int old_epoch;
     model.commit_window = 1'b0;
     window_open = 1'b0;
-    if (accepted) model.commit_accept();
+    if (accepted) model.commit_accept(window_start);
     else begin
       old_epoch = model.epoch;
       foreach (active[id]) prune(active[id], old_epoch);
@@ -229,9 +294,12 @@ class lub_scoreboard;
     window_open = 1'b0;
     open_frames.delete();
     expected.delete();
+    awaited.delete();
     last_queue_arrival.delete();
     last_flow_arrival.delete();
     foreach (history[p]) history[p].delete();
+    foreach (egress_busy[p]) egress_busy[p] = 1'b0;
+    recent_ends.delete();
     foreach (histogram[c, b]) histogram[c][b] = 0;
     model.core_reset();
     count_era = model.reset_era;
@@ -273,6 +341,15 @@ class lub_scoreboard;
   endfunction
 
   // egress side
+  function void egress_started(int port);
+    egress_busy[port] = 1'b1;
+    egress_id[port] = -1;
+  endfunction
+
+  function void egress_identified(int port, int id);
+    egress_id[port] = id;
+  endfunction
+
   function void egress(int port, byte unsigned data[$], bit [15:0] tuser, longint present_cycle,
                        longint end_cycle, bit backpressure);
     int id;
@@ -289,6 +366,7 @@ class lub_scoreboard;
     bit chosen_in_order;
     bit bound_applies;
 
+    egress_busy[port] = 1'b0;
     if (data.size() < 12) begin
       fail($sformatf("port %0d sent a frame of %0d bytes, too short to identify", port, data.size()
            ));
@@ -385,6 +463,11 @@ class lub_scoreboard;
       return;
     end
     result.sent_queues[queue] = 1'b1;
+    begin
+      string late;
+      late = model.frame_left(result, queue, present_cycle);
+      if (late != "") fail($sformatf("port %0d: %s", port, late));
+    end
     if (result.flushed.exists(queue)) begin
       fail($sformatf(
            "port %0d sent %s after its queue %0d was flushed", port, frame.describe(), queue));
@@ -404,7 +487,10 @@ class lub_scoreboard;
            ));
       report_hold(outcome, frame.first_cycle);
     end
-    if (!held) last_queue_arrival[key] = result.arrival;
+    if (!held) begin
+      last_queue_arrival[key] = result.arrival;
+      learn(key, queue, result, outcome);
+    end
     if (expected.exists(key) && !held) begin
       while (expected[key].size() > 0 && model.frames[expected[key][0]].arrival < result.arrival) begin
         int missing;
@@ -510,6 +596,32 @@ class lub_scoreboard;
     if (result.delivered_copies + result.flushed.size() >= result.copies_left) done(result);
   endfunction
 
+  // a frame of a port sent from a queue shows that the earlier frames of that port which never
+  // reached the queue were not enqueued there, and that this one was kept
+  function void learn(int key, int queue, lub_model_frame sent_frame, lub_outcome outcome);
+    while (awaited.exists(key) && awaited[key].size() > 0 &&
+           model.frames[awaited[key][0]].arrival < sent_frame.arrival) begin
+      lub_model_frame passed;
+      lub_outcome passed_outcome;
+      passed = model.frames[awaited[key].pop_front()];
+      if (passed.sent_queues.exists(queue) || passed.flushed.exists(queue)) continue;
+      passed_outcome = model.outcome_for(passed, queue);
+      if (passed_outcome != null && model.held(passed_outcome, passed.first_cycle)) continue;
+      model.frame_gone(passed, cycle_count);
+      if (passed.outcomes.size() == 1 && passed.verdict == VERDICT_MAYBE &&
+          passed.delivered_copies == 0 && open_frames.exists(passed.id)) begin
+        model.learn_dropped(passed);
+        done(passed);
+      end
+    end
+    if (awaited.exists(key) && awaited[key].size() > 0 && awaited[key][0] == sent_frame.id)
+      void'(awaited[key].pop_front());
+    if (sent_frame.verdict == VERDICT_MAYBE &&
+        sent_frame.delivered_copies + 1 + sent_frame.flushed.size() < sent_frame.copies_left) begin
+      model.learn_kept(sent_frame, outcome);
+    end
+  endfunction
+
   // the last copy has left or was flushed: the charges return and the bytes are no longer needed
   function void done(lub_model_frame result);
     model.release_frame(result);
@@ -582,6 +694,7 @@ class lub_scoreboard;
                   queue
               )) begin
             result.flushed[queue] = 1'b1;
+            model.frame_gone(result, cycle_count);
             if (result.delivered_copies + result.flushed.size() >= result.copies_left) begin
               finished.push_back(result);
             end
@@ -590,62 +703,6 @@ class lub_scoreboard;
       end
     end
     foreach (finished[i]) done(finished[i]);
-  endfunction
-
-  // frames for these queues that ended by a cycle and have not left them; a frame that a later
-  // frame of its port has passed in its queue was dropped, since per-port order is checked
-  function int pending_before(int queues[$], longint cycle);
-    int count;
-    count = 0;
-    foreach (open_frames[id]) begin
-      lub_model_frame result;
-      result = model.frames[id];
-      if (result.reset_era != model.reset_era || result.verdict == VERDICT_DROP) continue;
-      if (result.last_cycle > cycle) continue;
-      foreach (result.outcomes[i]) begin
-        foreach (result.outcomes[i].queues[j]) begin
-          int queue;
-          int key;
-          queue = result.outcomes[i].queues[j];
-          key = result.port * 128 + queue;
-          if (!model.held(result.outcomes[i], result.first_cycle) && last_queue_arrival.exists(key) &&
-              last_queue_arrival[key] > result.arrival) begin
-            continue;
-          end
-          if (queue inside {queues} && !result.sent_queues.exists(
-                  queue
-              ) && !result.flushed.exists(
-                  queue
-              )) begin
-            count++;
-          end
-        end
-      end
-    end
-    return count;
-  endfunction
-
-  // an admitted frame that ended before a cycle still waits in one of these queues, its priority
-  // paused since it arrived, so it has not been taken from the queue
-  function bit paused_in_queue(int queues[$], longint accepted);
-    foreach (open_frames[id]) begin
-      lub_model_frame result;
-      result = model.frames[id];
-      if (result.reset_era != model.reset_era || result.verdict != VERDICT_ADMIT) continue;
-      if (result.last_cycle >= accepted || result.outcomes.size() != 1) continue;
-      foreach (result.outcomes[0].queues[j]) begin
-        int queue;
-        queue = result.outcomes[0].queues[j];
-        if (!(queue inside {queues}) || result.sent_queues.exists(queue) ||
-            result.flushed.exists(queue)) begin
-          continue;
-        end
-        if (paused_throughout(queue / NumPrios, queue % NumPrios, result.last_cycle, cycle_count)) begin
-          return 1'b1;
-        end
-      end
-    end
-    return 1'b0;
   endfunction
 
   // frames still expected somewhere
@@ -675,7 +732,10 @@ class lub_scoreboard;
         finished.push_back(result);
       end
     end
-    foreach (finished[i]) done(finished[i]);
+    foreach (finished[i]) begin
+      model.frame_gone(finished[i], cycle_count);
+      done(finished[i]);
+    end
   endfunction
 
   // the remap history of a frame's key, for the report of an order fault
@@ -770,6 +830,14 @@ class lub_scoreboard;
             end
           end
         end
+        continue;
+      end
+      if (result.verdict == VERDICT_DROP && result.drop == DROP_ADMISSION) begin
+        ports[result.port].rx_drops++;
+        admission_drops++;
+        outcome = result.outcomes[0];
+        queues[outcome.charge_queue].drop_frames++;
+        if (outcome.lossless) lossless_drops++;
         continue;
       end
       if (result.verdict == VERDICT_DROP) begin

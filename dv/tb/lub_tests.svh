@@ -765,6 +765,7 @@ class lub_test_residence extends lub_test;
     env.write(queue_reg(71, QueueCfg), 32'h61);
     env.write(queue_reg(64, QueueCfg), 32'h00);
     env.apply_plan(env.plan);
+    env.poll_reg(RegPartPending, 0, 32'h1, "PART_PENDING before traffic", 1000);
 
     // a lossy 9216-byte frame just ahead of a lossless one on an idle RU port
     env.driver[8].rate_percent = 400;
@@ -815,6 +816,7 @@ class lub_test_recfg_basic extends lub_test;
     env.write(RegResv, 2048);
     for (int q = 7; q < NumQueues; q += 8) env.write(queue_reg(q, QueueCfg), 32'h61);
     env.apply_plan(env.plan);
+    env.poll_reg(RegPartPending, 0, 32'h1, "PART_PENDING before traffic", 1000);
     target = env.plan[8];
     target.weight = 12;
 
@@ -1108,6 +1110,7 @@ endclass
 
 `include "lub_tests_review.svh"
 `include "lub_tests_more.svh"
+`include "lub_tests_vrecfg.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1128,6 +1131,7 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_recfg_fence_at_start recfg_fence_at_start;
   lub_test_recfg_flow_over_pcp_hold recfg_flow_over_pcp_hold;
   lub_test_recfg_epoch_wrap recfg_epoch_wrap;
+  lub_test_recfg_pcp_over_flow_hold recfg_pcp_over_flow_hold;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1285,6 +1289,10 @@ function automatic lub_test make_test(string name, lub_env env);
     "recfg_epoch_wrap": begin
       recfg_epoch_wrap = new(env);
       return recfg_epoch_wrap;
+    end
+    "recfg_pcp_over_flow_hold": begin
+      recfg_pcp_over_flow_hold = new(env);
+      return recfg_pcp_over_flow_hold;
     end
     default: return null;
   endcase

@@ -62,7 +62,7 @@ class lub_test_more extends lub_test_review;
     end
   endtask
 
-  // the model admits against the targets, so traffic waits until the partition is carved
+  // traffic waits until the partition is carved, so that the model is sure of every budget
   task wait_carved();
     env.poll_reg(RegPartPending, 0, 32'h1, "PART_PENDING before traffic", 1000);
     $display("partition carved at %0d", cycle_count);
@@ -836,7 +836,12 @@ class lub_test_recfg_random extends lub_test_more;
         int queue;
         flow = flows[$urandom_range(flows.size() - 1)];
         key = flow.ecpri ? {4'(flow.port), 16'(flow.flow_id)} : (32'h100000 | {4'(flow.port), 13'd0, 3'(flow.pcp)});
-        if (key inside {env.model.log_keys} || !env.hold_released(key)) continue;
+        if (key inside {env.model.log_keys}) continue;
+
+        // a key whose own hold may stand is staged one time in four, and a PCP entry is not
+        // staged over a flow hold of its port that may stand
+        if (!env.hold_released(key) && $urandom_range(3) != 0) continue;
+        if (!flow.ecpri && env.model.flow_hold_stands(flow.port, cycle_count)) continue;
         prio = $urandom_range(NumPrios - 1);
         queue = (env.model.active_bank(env.model.epoch).flows.exists(key[19:0]) && flow.ecpri) ?
             env.model.active_bank(env.model.epoch).flows[key[19:0]].dest :

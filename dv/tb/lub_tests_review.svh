@@ -212,6 +212,7 @@ class lub_test_review_pause_after_select extends lub_test_review;
     env.write(RegResv, 1024);
     env.write(queue_reg(6, QueueCfg), 32'h61);
     env.apply_plan(env.plan);
+    env.poll_reg(RegPartPending, 0, 32'h1, "PART_PENDING before traffic", 1000);
     start_watch(10'h001);
 
     // paused after selection and long before its start: it waits, then starts once the pause clears
