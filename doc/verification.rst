@@ -167,6 +167,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - recfg_random
      - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list). A key whose hold may stand is staged one time in four, and a PCP entry is not staged while a flow hold of its port may stand.
      - Crossing time, HOLD_PENDING against the model, no lossless drop, per-flow order and counters.
+   * - pause_no_hol
+     - Forty lossless priority 6 frames queued behind a pause, released until some are sent and paused again for 6,000 cycles while priorities 5 and 0 arrive at the egress line rate, on DU port 8 from four RU ports and on RU port 2 from DU port 8 at a quarter of its rate.
+     - Bytes of priorities 5 and 0 sent within 400 cycles of their arrival, 99 % or more of those offered, before any selection and over the pause, then priority 6 complete and in order, no lossless drop.
    * - recfg_pcp_over_flow_hold
      - A flow's entry removed under load while its frames wait in a paused queue, then the PCP entry that is its fallback moved to another queue, and committed again after the pause has lifted and the hold has ended.
      - HOLD_PENDING from the model while the removal hold stands, the same commit accepted after it ends, and the flow's frames complete and in order on its egress port.
@@ -316,8 +319,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
      - The read engine accepts one selection per direction per cycle.
-   * - \-
-     - A strict selected-frame FIFO full of frames of a paused priority keeps the port from starting lower-class frames until the pause lifts.
+   * - pause_no_hol
+     - A strict selected-frame FIFO full of frames of a paused priority keeps the port from starting lower-class frames until the pause lifts. With lossless priority 6 paused after some of its frames were selected, priorities 5 and 0 got none of their offered bytes over 6,000 cycles on DU port 8 and on RU port 2, against all of them before the selection.
      - Selected frames are not reordered around a paused head.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.

@@ -1131,6 +1131,7 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_recfg_fence_at_start recfg_fence_at_start;
   lub_test_recfg_flow_over_pcp_hold recfg_flow_over_pcp_hold;
   lub_test_recfg_epoch_wrap recfg_epoch_wrap;
+  lub_test_pause_no_hol pause_no_hol;
   lub_test_recfg_pcp_over_flow_hold recfg_pcp_over_flow_hold;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
@@ -1289,6 +1290,10 @@ function automatic lub_test make_test(string name, lub_env env);
     "recfg_epoch_wrap": begin
       recfg_epoch_wrap = new(env);
       return recfg_epoch_wrap;
+    end
+    "pause_no_hol": begin
+      pause_no_hol = new(env);
+      return pause_no_hol;
     end
     "recfg_pcp_over_flow_hold": begin
       recfg_pcp_over_flow_hold = new(env);
