@@ -886,15 +886,32 @@ package lub_model_pkg;
       return judge(frame.id, cycle);
     endfunction
 
-    // a frame dropped or flushed is no longer waited for
-    function void frame_gone(lub_model_frame frame, longint cycle);
+    // a frame dropped, flushed or seen not to be in a queue is no longer waited for there
+    function void frame_gone(lub_model_frame frame, longint cycle, int queue = -1);
       foreach (holds[h]) begin
         if (!holds[h].fenced.exists(frame.id)) continue;
+        if (queue >= 0 && still_awaited(frame, queue, holds[h])) continue;
         holds[h].fenced.delete(frame.id);
         holds[h].certain.delete(frame.id);
         if (cycle > holds[h].last_left) holds[h].last_left = cycle;
       end
       void'(judge(frame.id, cycle));
+    endfunction
+
+    // a frame may still sit in another old queue of the hold than the one it was not seen in
+    function bit still_awaited(lub_model_frame frame, int queue, lub_model_hold hold);
+      foreach (frame.outcomes[i]) begin
+        if (frame.outcomes[i].drop != DROP_NONE) continue;
+        foreach (frame.outcomes[i].queues[j]) begin
+          int other;
+          other = frame.outcomes[i].queues[j];
+          if (other != queue && other inside {hold.old_queues} && !frame.sent_queues.exists(other) &&
+              !frame.flushed.exists(other)) begin
+            return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
     endfunction
 
     // a commit met a hold that may have stood; error is what the design returned
@@ -926,7 +943,7 @@ package lub_model_pkg;
           hold_stood++;
           if (judgement.error == COMMIT_OK) begin
             message = $sformatf(
-                "a commit was accepted while a hold stood: a frame it fenced had not started by %0d",
+                "a commit was accepted over a standing hold: a frame it fenced had not started by %0d",
                 judgement.deadline);
           end
         end else hold_uncertain++;
@@ -989,8 +1006,10 @@ package lub_model_pkg;
 
     function bit flow_hold_stands(int port, longint cycle);
       foreach (holds[h]) begin
-        if (!holds[h].log_key[20] && holds[h].log_key[19:16] == port && !hold_ended(holds[h], cycle))
+        if (!holds[h].log_key[20] && holds[h].log_key[19:16] == port &&
+            !hold_ended(holds[h], cycle)) begin
           return 1'b1;
+        end
       end
       return 1'b0;
     endfunction
@@ -1321,7 +1340,8 @@ package lub_model_pkg;
       for (int c = 0; c < frame.cells; c++) begin
         if (queue_min_used[result.charge_queue] < min_limit(result.charge_queue, 1'b1))
           budget = BUDGET_MIN;
-        else if (result.lossless && group_used[result.entry.group] < resv_limit(result.entry.group, 1'b1))
+        else if (result.lossless &&
+                 group_used[result.entry.group] < resv_limit(result.entry.group, 1'b1))
           budget = BUDGET_RESV;
         else if (result.lossless) budget = BUDGET_HEADROOM;
         else budget = BUDGET_SHARED;
@@ -1352,7 +1372,8 @@ package lub_model_pkg;
         if (queue_min_used[queue] + slack < min_limit(queue, optimistic)) begin
           budget = BUDGET_MIN;
           found  = 1'b1;
-        end else if (result.lossless && group_used[group] + slack < resv_limit(group, optimistic)) begin
+        end else if (result.lossless &&
+                     group_used[group] + slack < resv_limit(group, optimistic)) begin
           budget = BUDGET_RESV;
           found  = 1'b1;
         end else if (!result.lossless) begin

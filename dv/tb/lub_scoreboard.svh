@@ -607,7 +607,7 @@ class lub_scoreboard;
       if (passed.sent_queues.exists(queue) || passed.flushed.exists(queue)) continue;
       passed_outcome = model.outcome_for(passed, queue);
       if (passed_outcome != null && model.held(passed_outcome, passed.first_cycle)) continue;
-      model.frame_gone(passed, cycle_count);
+      model.frame_gone(passed, cycle_count, queue);
       if (passed.outcomes.size() == 1 && passed.verdict == VERDICT_MAYBE &&
           passed.delivered_copies == 0 && open_frames.exists(passed.id)) begin
         model.learn_dropped(passed);

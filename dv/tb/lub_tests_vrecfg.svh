@@ -15,7 +15,8 @@ class lub_test_pause_no_hol extends lub_test_more;
     while (feeding) begin
       for (int p = 0; p < NumPorts; p++) begin
         if (ports[p] && env.driver[p].frames.size() < 4) begin
-          frame = make_frame(p, $urandom_range(64, 1518), 1'b1, $urandom_range(1) ? 5 : 0, 1'b0, 0);
+          frame = make_frame(p, $urandom_range(64, 1518), 1'b1, $urandom_range(1) ? 5 : 0, 1'b0,
+                             0);
           ids[frame.id] = 1;
           env.driver[p].put(frame);
         end
@@ -31,7 +32,9 @@ class lub_test_pause_no_hol extends lub_test_more;
     longint presented[int];
     offered = 0;
     delivered = 0;
-    for (int i = 0; i < seen_ids[port].size(); i++) presented[seen_ids[port][i]] = seen_cycles[port][i];
+    for (int i = 0; i < seen_ids[port].size(); i++) begin
+      presented[seen_ids[port][i]] = seen_cycles[port][i];
+    end
     foreach (wanted[id]) begin
       if (!env.scoreboard.sent.exists(id)) continue;
       if (env.scoreboard.sent[id].last_cycle < from || env.scoreboard.sent[id].last_cycle >= to)
@@ -212,7 +215,8 @@ class lub_test_recfg_pcp_over_flow_hold extends lub_test_more;
     env.stall_ok = 1'b0;
     env.drain();
     if (count_seen(8, ids) != ids.num())
-      fail($sformatf("port 8 sent %0d of the %0d frames of the flow", count_seen(8, ids), ids.num()));
+      fail($sformatf("port 8 sent %0d of the %0d frames of the flow", count_seen(8, ids),
+                     ids.num()));
     void'(order_errors(8, ids));
     env.check_counters(10'h3FF, '1);
     env.check_empty();
