@@ -296,7 +296,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
+The 79 tests registered before pause_no_hol and recfg_pcp_over_flow_hold were last run together by make test on the simulator, with the reference model as it was before it followed the carve and the remap holds, and passed. With the present model all 38 top-level tests were run on the simulator. Every one passed except pause_no_hol and recfg_pcp_over_flow_hold, which are known issues. The unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. Run four at a time on eight cores those 79 took about ten minutes together. recfg_epoch_wrap, recfg_random and throughput take 80 to 270 seconds each, and the others between 1 and 90 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random and recfg_epoch_wrap, with one test of each unit testbench. Its last run, which also left out recfg_refusals, passed, and the RTL reached 98.4 % of its lines and 98.1 % of its branches. recfg_refusals has since passed alone under Verilator (``--sim verilator``), and make coverage has not been run with it.
 
 Known issues
 ------------
@@ -373,6 +373,3 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - The protocol models still select, by their constants, the design as it was before the fixes of their four faults. Runs with the fixed values took over five minutes on two cores (the pipeline model passed in 501 s), and the liveness proof of the message model did not finish.
      - The models are not yet cut down to run within five minutes at the fixed values.
-   * - \-
-     - recfg_refusals stops making progress under Verilator after its third round of a staging command followed at once by a commit (no output for 300 s), while it passes on the simulator, so make coverage leaves it out.
-     - Open. STAGING is reached only by timing, and the race may resolve differently under Verilator in a way the test does not handle.

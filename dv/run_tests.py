@@ -35,7 +35,8 @@ VERILATOR_BUILD = (
     " --x-assign unique --x-initial unique -Mdir {workdir}/obj --top-module {top}"
     " -F {files} {params} {defines} " + os.environ.get("LUB_VERILATOR_FLAGS", "")
 )
-VERILATOR_RUN = "{workdir}/obj/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}"
+# line buffering, so that the log of a run stopped at its time limit shows how far it got
+VERILATOR_RUN = "stdbuf -oL {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}"
 
 
 def read_tests(errors):

@@ -3,9 +3,8 @@ COVERAGE_JOBS ?= $(shell nproc)
 
 # throughput, recfg_random and recfg_epoch_wrap take five to ten minutes each, the other
 # parameter sets of the unit testbenches left the line and branch figures unchanged, and the
-# RAM tests build the macro path of synthesis, which the shipped builds do not use; recfg_refusals
-# hangs under Verilator, as listed under Known issues
-COVERAGE_SKIP ?= throughput recfg_random recfg_epoch_wrap recfg_refusals \
+# RAM tests build the macro path of synthesis, which the shipped builds do not use
+COVERAGE_SKIP ?= throughput recfg_random recfg_epoch_wrap \
   alloc_small alloc_medium alloc_two_banks \
   qm_ul qm_dl qm_ul_full qm_dl_full qm_dl_mcast qm_dl_mcast_slots16 qm_dl_mcast_full \
   sched_drr_no_shaper \

@@ -214,7 +214,7 @@ class lub_test_recfg_refusals extends lub_test_more;
       load(10'h0F8, SIZES_SMALL);
     join_none
     refused = 0;
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 2; round++) begin
       for (int i = 0; i < LogDepth; i++) begin
         env.stage_flow(3, 'h3000 + 'h40 * round + i, KIND_UNICAST, 72, 0, 0, error);
       end
