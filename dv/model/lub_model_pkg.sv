@@ -817,6 +817,10 @@ package lub_model_pkg;
       holds.delete();
       live.delete();
       judgements.delete();
+      released_frames.delete();
+      released_outcomes.delete();
+      released_cycles.delete();
+      released_charges.delete();
       foreach (queue_last_left[q]) queue_last_left[q] = 0;
     endfunction
 
@@ -1319,6 +1323,38 @@ package lub_model_pkg;
       end
     endfunction
 
+    // releases: a frame's charges as they were returned, and the cycle its last copy was seen
+    // to leave, which is after the design read its last cell
+    localparam longint ReleaseLag = 16;
+    localparam longint ReleaseKeep = 4096;
+
+    lub_model_frame released_frames[$];
+    lub_outcome released_outcomes[$];
+    longint released_cycles[$];
+    budget_e released_charges[$][$];
+
+    function void log_release(lub_model_frame frame, lub_outcome result, longint cycle);
+      released_frames.push_back(frame);
+      released_outcomes.push_back(result);
+      released_cycles.push_back(cycle);
+      released_charges.push_back(frame.charges);
+      while (released_cycles.size() > 0 && released_cycles[0] + ReleaseKeep < cycle) begin
+        void'(released_frames.pop_front());
+        void'(released_outcomes.pop_front());
+        void'(released_cycles.pop_front());
+        void'(released_charges.pop_front());
+      end
+    endfunction
+
+    // charges of the frames released after a cycle, put back for a moment or taken out again
+    function void recent_releases(bit add, longint since);
+      for (int i = released_cycles.size() - 1; i >= 0 && released_cycles[i] > since; i--) begin
+        for (int c = 0; c < released_charges[i].size(); c++) begin
+          apply(released_frames[i], released_outcomes[i], released_charges[i][c], add ? 1 : -1);
+        end
+      end
+    endfunction
+
     // learned outcomes
 
     // the design dropped a frame the model was unsure of: its charges return
@@ -1484,15 +1520,18 @@ package lub_model_pkg;
       live[frame.id] = 1'b1;
       result = frame.outcomes[0].drop == DROP_NONE ? frame.outcomes[0] : frame.outcomes[1];
       frame.copies_left = result.queues.size();
-      // the verdict keeps a margin for the releases of the last few cycles, which a drop may not
-      // yet have seen, at the low end of every carve still moving
-      margin = charge(frame, result, admission_slack, 1'b0);
+      // the verdict counts again every frame released since a few cycles before this one began,
+      // since a cell may be decided against the occupancy of any of the last few cycles and a
+      // release reaches admission two cycles after its read, at the low end of every carve
+      recent_releases(1'b1, first_cycle - ReleaseLag);
+      margin = charge(frame, result, 0, 1'b0);
       if (margin) uncharge(frame, result);
       // a lossy frame must also leave room for the frames still arriving
       if (margin && drops == 0 && !result.lossless) begin
-        frame.open_band = !fits_with_open(frame, result, admission_slack);
+        frame.open_band = !fits_with_open(frame, result, 0);
         margin = !frame.open_band;
       end
+      recent_releases(1'b0, first_cycle - ReleaseLag);
       if (!margin) uncertain_frames++;
 
       // a frame that may have been kept stays charged, at the high end of the carves, until the
@@ -1583,14 +1622,16 @@ package lub_model_pkg;
     endfunction
 
     // the last copy has left or been flushed
-    function void release_frame(lub_model_frame frame);
+    function void release_frame(lub_model_frame frame, longint cycle = -1);
       lub_outcome result;
       if (frame.released) return;
       frame.released = 1'b1;
       live.delete(frame.id);
       if (!frame.charged || frame.reset_era != reset_era) return;
       result = charged_outcome(frame);
-      if (result != null) uncharge(frame, result);
+      if (result == null) return;
+      if (cycle >= 0) log_release(frame, result, cycle);
+      uncharge(frame, result);
     endfunction
 
     // a frame that may have waited in a remap hold: each hold parks the frames of its key from

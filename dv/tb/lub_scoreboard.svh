@@ -624,7 +624,7 @@ class lub_scoreboard;
 
   // the last copy has left or was flushed: the charges return and the bytes are no longer needed
   function void done(lub_model_frame result);
-    model.release_frame(result);
+    model.release_frame(result, cycle_count);
     open_frames.delete(result.id);
     if (sent.exists(result.id)) begin
       sent[result.id].data.delete();
