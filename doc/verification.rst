@@ -179,12 +179,6 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - mcast_drain_loaded
      - RU port 5 paused with copies of four groups and unicast frames queued, drained by a commit while the other RU ports send at line rate, frames to it while disabled, then enabled again.
      - Zero QUEUE_DEPTH of the port's queues after the wait, 16,384 FREE_CELLS once the load stops, and the cycles from the end of the commit call to the applied epoch (``METRIC mcast_drain_return_cycles``).
-   * - mcast_lossless_paused_member
-     - Lossless multicast frames from a partner that honours XOFF into a group of three RU ports, one of them paused, with a copy reservation of 32 and a copy headroom of 64 on the paused port and the cell XOFF threshold out of reach, beside lossy traffic.
-     - XOFF of the DU port-priority rises and stops the partner, COPY_USED, PP_COPIES and PORT_XOFF against the model while paused, no copy refused and no LOSSLESS_DROP, XOFF falls after the release, every copy delivered.
-   * - mcast_lossy_slow_member
-     - Lossy multicast frames into a group of four RU ports whose port 3 has a lossy copy threshold of 16, first with port 3 paused, then with it taking 3 % of the beats offered.
-     - The other members send every frame, port 3 takes exactly the first 16 copies while paused, COPY_USED, COPY_LOSSY_USED, COPY_DROPS, MC_CELLS, FREE_CELLS and QUEUE_DEPTH while the copies are held, and COPY_DROPS equal to the copies port 3 did not send when slow.
    * - mcast_buffer_exhaust
      - 9,216-byte frames from both DU ports into four groups of two RU ports, every member paused, until admission drops them.
      - Fewer than 1,024 free cells, MC_CELLS equal to CHARGED_CELLS and zero QUEUE_DEPTH of the charged queues while full, admission drops and their counters, every admitted copy delivered after the release.
