@@ -427,7 +427,7 @@ Queue q (0 to 79) has a block of 64 bytes at 0x2000 + 0x40 q.
      - DROP_FRAMES
      - RO
      - 0
-     - Counter: frames dropped by admission whose outcome names the queue.
+     - Counter: unicast frames dropped by admission whose outcome names the queue. A multicast frame dropped by admission counts in no queue, only in RX_DROPS of its ingress port.
    * - 0x38
      - ENQ_BYTES
      - RO
