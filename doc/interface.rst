@@ -356,7 +356,7 @@ A commit request is checked in the order below, and the first failure is reporte
      - the remaps need more holds in one direction than that direction has free (16 per direction)
    * - 6
      - HOLD_PENDING (5)
-     - a logged flow or PCP entry names a key that still has a hold from an earlier commit, or a logged flow entry belongs to an ingress port one of whose PCP entries still has such a hold
+     - a logged flow or PCP entry names a key that still has a hold from an earlier commit, a logged flow entry belongs to an ingress port one of whose PCP entries still has such a hold, or a logged PCP entry belongs to an ingress port one of whose flow entries still has such a hold
 
 A commit with nothing staged is allowed and still advances the epoch.
 
@@ -391,7 +391,7 @@ A staged entry whose frames go to exactly one new queue, and which had some othe
 
 While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table) whose epoch is the commit's or a later one wait on a side list instead of their queue. When every frame of the old epoch has been enqueued or dropped, the number of frames enqueued so far to each old queue becomes the hold's fence for that queue. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. When every old queue has counted up to its fence, the side list is appended to the new queue in one step, and later frames go to the queue directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
 
-Frames of a flow that miss the flow table wait on the hold of their PCP entry, and a new flow entry would take the later frames past them. A commit that stages a flow entry is therefore refused with HOLD_PENDING while a PCP entry of the same ingress port still has a hold from an earlier commit.
+Frames of a flow that miss the flow table wait on the hold of their PCP entry, and a new flow entry would take the later frames past them. A commit that stages a flow entry is therefore refused with HOLD_PENDING while a PCP entry of the same ingress port still has a hold from an earlier commit. In the same way, the frames of a removed flow entry wait on its hold for the PCP fallback queue, and a changed PCP entry would send the later frames to another queue past them. A commit that stages a PCP entry is therefore refused with HOLD_PENDING while a flow entry of the same ingress port still has a hold from an earlier commit, whatever the change that made that hold.
 
 A hold compares frame epochs with its own in serial order on 16 bits, which holds for 32,768 epochs. A commit is therefore refused with BUSY while a hold stands whose epoch is 32,768 or more before EPOCH. COMMIT_STATUS.BUSY stays clear in that case, and software waits for the hold to end as it waits for a commit.
 

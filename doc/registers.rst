@@ -479,7 +479,7 @@ COMMIT_STATUS.ERROR gives the result of the last commit request. The checks are 
      - The remaps need more holds than are free in one direction (16 per direction).
    * - 5
      - HOLD_PENDING
-     - A staged entry names a key that still has a hold from an earlier commit, or a staged flow entry belongs to a port with a held PCP entry.
+     - A staged entry names a key that still has a hold from an earlier commit, a staged flow entry belongs to a port with a held PCP entry, or a staged PCP entry belongs to a port with a held flow entry.
    * - 6
      - (none)
      - Not used.

@@ -157,6 +157,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - recfg_fence_at_start, recfg_flow_over_pcp_hold, recfg_epoch_wrap
      - The counterexamples of the protocol models: an old frame caught selected but not started behind a pause when its flow is moved to a strict queue, a flow's first entry staged while a PCP hold of its port stands, and 32,769 commits while a hold stands.
      - The old frame leaves first, the flow entry is refused with HOLD_PENDING until the hold ends, and the last commit is refused with BUSY, with the parked frame kept behind the old one.
+   * - recfg_pcp_over_flow_hold
+     - A flow's entry removed under load on five other RU ports while its older frames wait in a paused queue, then the PCP fallback of its port moved while the hold of the removal stands, and moved again after the hold has ended while the flow's frames wait in the paused fallback queue.
+     - The move is refused with HOLD_PENDING with EPOCH and APPLIED_EPOCH unchanged, no newer frame of the flow leaves while older ones wait, every frame of the flow arrives in order, and the move is accepted once the hold has ended.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
@@ -238,7 +241,7 @@ The hardest units have testbenches of their own, each with an independent model 
    * - qm_ul, qm_dl, qm_ul_full, qm_dl_full, qm_dl_mcast, qm_dl_mcast_slots, qm_dl_mcast_slots16, qm_dl_mcast_full
      - Random enqueue, dequeue, discard and flush at small and full size, with and without multicast copies: no cell on two lists, every cell returned.
    * - recfg_holds
-     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands, a hold whose old queue is empty, holds with several old queues and counts that wrap.
+     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
      - Admission budgets and charges, bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words.
    * - ram_*
@@ -345,9 +348,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
      - The flood is limited by the DU ingress rate.
-   * - \-
-     - When a flow entry has been removed and its hold still stands, a later commit that moves the port's PCP fallback for that flow sends the flow's newer frames to the new fallback, where the removal hold does not park them, so the flow's order across the two commits is not kept. No test covers it.
-     - A hold appends its side list to one queue. Refusing such a PCP change while the hold stands would need a specification decision.
    * - \-
      - The reference model keeps remap epochs under 20-bit keys, so a PCP key can share its value with the key of a flow whose identifier is 0 to 7, which can make the model accept a frame as possibly held when it was not.
      - The model can only be too lenient here, never fail a correct design.

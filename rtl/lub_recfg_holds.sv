@@ -380,9 +380,11 @@ module lub_recfg_holds
       end
 
       // a flow entry would take frames that still miss to a held PCP entry of its port, and the
-      // hold cannot follow them into the flow table
-      if (!(state_q[m_dir_q][s] inside {HOLD_FREE, HOLD_STAGED}) && pcp_hold_q[m_dir_q][s]
-          && !m_pcp_q && (key_q[m_dir_q][s][FLOW_KEY_W-1-:PORT_W] == m_port)) begin
+      // hold cannot follow them into the flow table; a PCP entry would move the fallback of a
+      // removed flow entry away from the queue its hold appends to
+      if (!(state_q[m_dir_q][s] inside {HOLD_FREE, HOLD_STAGED})
+          && (pcp_hold_q[m_dir_q][s] != m_pcp_q)
+          && (key_q[m_dir_q][s][FLOW_KEY_W-1-:PORT_W] == m_port)) begin
         key_taken = 1'b1;
       end
     end

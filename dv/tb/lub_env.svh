@@ -329,14 +329,13 @@ class lub_env;
     end
   endfunction
 
-  // keys whose holds refuse a staged key: its own, and for a flow entry every held PCP entry
-  // of its port
+  // keys whose holds refuse a staged key: its own, for a flow entry every held PCP entry of its
+  // port, and for a PCP entry every held flow entry of its port
   function void blocking_keys(int log_key, ref int keys[$]);
     keys.delete();
     keys.push_back(log_key);
-    if (log_key[20]) return;
     foreach (holds[i]) begin
-      if (holds[i].log_key[20] && holds[i].log_key[19:16] == log_key[19:16] &&
+      if (holds[i].log_key[20] != log_key[20] && holds[i].log_key[19:16] == log_key[19:16] &&
           !(holds[i].log_key inside {keys})) begin
         keys.push_back(holds[i].log_key);
       end

@@ -1108,6 +1108,7 @@ endclass
 
 `include "lub_tests_review.svh"
 `include "lub_tests_more.svh"
+`include "lub_tests_holds.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1128,6 +1129,7 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_recfg_fence_at_start recfg_fence_at_start;
   lub_test_recfg_flow_over_pcp_hold recfg_flow_over_pcp_hold;
   lub_test_recfg_epoch_wrap recfg_epoch_wrap;
+  lub_test_recfg_pcp_over_flow_hold recfg_pcp_over_flow_hold;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1285,6 +1287,10 @@ function automatic lub_test make_test(string name, lub_env env);
     "recfg_epoch_wrap": begin
       recfg_epoch_wrap = new(env);
       return recfg_epoch_wrap;
+    end
+    "recfg_pcp_over_flow_hold": begin
+      recfg_pcp_over_flow_hold = new(env);
+      return recfg_pcp_over_flow_hold;
     end
     default: return null;
   endcase

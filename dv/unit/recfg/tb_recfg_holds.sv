@@ -393,9 +393,33 @@ module tb_recfg_holds;
     if (released_count() != 6) fail("the PCP hold did not end at its fence");
     if (aged) fail("an ended hold still refuses commits");
     add_row(1'b0, key_of(3, 'h0404), -1, 68);
+    expect_hold(1'b0, key_of(3, 'h0404), 68, '{67});
     commit(1'b0, accepted);
+    set_enq(67, 3);
+    drain_epoch();
+
+    // a PCP entry is refused while a flow entry of its port has a hold, and a PCP entry of
+    // another port is not
+    add_row(1'b1, key_of(3, 5), 72, 73);
+    commit(1'b1, accepted);
+    add_row(1'b1, key_of(4, 5), 70, 71);
+    expect_hold(1'b1, key_of(4, 5), 71, '{70});
+    commit(1'b0, accepted);
+    drain_epoch();
+    settle();
+    if (released_count() != 7) fail("the flow hold ended before its fence");
+    add_row(1'b1, key_of(3, 5), 72, 73);
+    commit(1'b1, accepted);
+    set_out(67, 3);
+    settle();
+    if (released_count() != 8) fail("the flow hold did not end at its fence");
+    add_row(1'b1, key_of(3, 5), 72, 73);
+    expect_hold(1'b1, key_of(3, 5), 73, '{72});
+    commit(1'b0, accepted);
+    drain_epoch();
 
     settle();
+    if (released_count() != 9) fail("the PCP hold of an empty old queue did not end");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
