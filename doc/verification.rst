@@ -352,8 +352,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The reference model keeps remap epochs under 20-bit keys, so a PCP key can share its value with the key of a flow whose identifier is 0 to 7, which can make the model accept a frame as possibly held when it was not.
      - The model can only be too lenient here, never fail a correct design.
    * - \-
-     - In recfg_random a PCP hold (port 8, PCP 0) was seen standing for 30,000 cycles or more after the testbench had estimated its end, so the test accepts HOLD_PENDING for a flow entry of a port whose PCP hold it saw end. Whether the hold lasts too long or the estimate is early is not known.
-     - Open. The testbench does not see the fence of a hold.
+     - recfg_random accepts HOLD_PENDING for a flow entry of a port whose PCP hold the testbench has seen end, which would hide a hold that outlives its fences. In runs with the holds' states, fences and queue counts traced (seed 47 with 500 and 1,000 operations, seed 48 with 500), holds of up to 69,000 cycles were seen, each waiting while an unpaused round-robin queue of an oversubscribed RU port sent the frames of other flows counted by its fence, the testbench never estimated the end of a hold before the design released it, and the allowance was never used.
+     - The allowance stays until the reference model predicts HOLD_PENDING from the specification.
    * - \-
      - The protocol models still select, by their constants, the design as it was before the fixes of their four faults. Runs with the fixed values took over five minutes on two cores (the pipeline model passed in 501 s), and the liveness proof of the message model did not finish.
      - The models are not yet cut down to run within five minutes at the fixed values.
