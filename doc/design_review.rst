@@ -26,7 +26,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A multicast frame left the old-epoch count when it entered a fan-out FIFO, before its copies were linked, so a unicast frame of a remapped flow could overtake an old copy and staging could reopen while old copies still read the old bank.
      - reorder
      - No fan-out queue. Each RU port has its own copy memories and all copies are linked in the enqueue cycle.
-     - no test yet, listed as a known issue (a remap to or from a multicast group keeps no order)
+     - remap_unicast_group, recfg_holds
    * - 4
      - A lossy multicast flood to eight ports filled the fan-out FIFO and copy pool, after which lossless multicast frames were dropped at their first cell without XOFF, and lossless copies waited behind many lossy ones.
      - lossless loss, missed target

@@ -387,13 +387,15 @@ Each named port crosses within 1,300 cycles of acceptance when the frames in pro
 Remap holds
 ~~~~~~~~~~~
 
-A staged entry whose frames go to exactly one new queue, and which had some other old queue, gives a remap hold, so that the order of its flow is kept. The old queues of a flow entry are the queue of its old entry, or for a flow that had no entry every queue that the port's committed PCP table reaches. The new queue of a removed flow entry is its PCP fallback. A PCP entry gives a hold keyed by port and PCP. A multicast destination counts as the queue of its class on each member port.
+A staged entry gives a remap hold, so that the order of its flow is kept on every egress port, when its frames have one new destination and the entry had an old queue that is not among the new queues. A destination is a queue, or a multicast group with a class, whose queues are the queue of that class on each member port of the group as staged for the commit, enabled or not. The old queues of an entry are the queues of its old destination under the group memberships in force, or for a flow that had no entry every queue that the port's committed PCP table reaches, where a multicast PCP entry counts as the queue of its class on every RU port. A PCP entry gives a hold keyed by port and PCP. The new destination of a removed flow entry is its PCP fallback. It is one destination only when every PCP entry of the port that reaches a queue (unicast, or multicast in the build with MCAST_EN) names the same queue, or the same group and class, and otherwise the removal gives no hold. A hold thus names its key, the commit's epoch, its old queues and its new destination.
 
-While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table) whose epoch is the commit's or a later one wait on a side list instead of their queue. The drain point of a commit is the first cycle after its acceptance in which no frame of an older epoch is between its first beat and its enqueue or drop, on any port. The number of frames enqueued to each old queue up to the drain point becomes the hold's fence for that queue. A multicast copy counts as a frame of its queue, and frames of a side list count when they are appended. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. A queue's frames leave it in the order they were enqueued, so an old queue reaches its fence when every frame that was in it at the drain point has left for good. When every old queue has reached its fence, the hold is released, its side list is appended to the new queue in one step, and later frames go to the queue directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
+While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table and match no flow hold) whose epoch is the commit's or a later one wait on the hold instead of entering their queues. A flow hold also takes the frames of its flow that miss the flow table and are bound for its new destination, as after the removal of the flow's entry. A multicast frame waits as its copies, one for each member port, which are fixed at its first cell as for every multicast frame, and its cells are returned when its last copy has been read or flushed.
 
-The fences count the frames of every flow, so a hold stands as long as its old queues take to send what they held at the drain point. That time has no limit while an old queue is paused or its port's egress is not taken, and it reaches tens of thousands of cycles for a round-robin queue of an RU port that is sent more than its line rate. The hold is released at most 4 cycles after the later of the drain point and the cycle in which the last frame counted by its fences left for good. In each cycle after that in which no frame of its direction with cells in the buffer reaches its enqueue, wait or discard, the queue manager of the direction appends the side list of one released hold, and that hold ends 2 cycles after its append. Until it ends, a hold refuses commits as listed under Commit checks. A commit is refused on account of a hold that stands from the write of COMMIT until CHECKING clears, and not on account of one that ended before the write. A hold that ends while CHECKING is set may refuse the commit or not.
+The drain point of a commit is the first cycle after its acceptance in which no frame of an older epoch is between its first beat and its enqueue or drop, on any port. The number of frames enqueued to each old queue up to the drain point becomes the hold's fence for that queue. A multicast copy counts as a frame of its queue, and frames that waited on a hold count when they are appended. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. A queue's frames leave it in the order they were enqueued, so an old queue reaches its fence when every frame that was in it at the drain point has left for good. When every old queue has reached its fence, the hold is released. Its waiting frames are then appended in their order of arrival to their queues in one step, the unicast frames to the new queue and the copies of each member port to the queue of the class on that port, and later frames go to their queues directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
 
-Frames of a flow that miss the flow table wait on the hold of their PCP entry, and a new flow entry would take the later frames past them. A commit that stages a flow entry is therefore refused with HOLD_PENDING while a PCP entry of the same ingress port still has a hold from an earlier commit. In the same way, the frames of a removed flow entry wait on its hold for the PCP fallback queue, and a changed PCP entry would send the later frames to another queue past them. A commit that stages a PCP entry is therefore refused with HOLD_PENDING while a flow entry of the same ingress port still has a hold from an earlier commit, whatever the change that made that hold.
+The fences count the frames of every flow, so a hold stands as long as its old queues take to send what they held at the drain point. That time has no limit while an old queue is paused or its port's egress is not taken, and it reaches tens of thousands of cycles for a round-robin queue of an RU port that is sent more than its line rate. The hold is released at most 4 cycles after the later of the drain point and the cycle in which the last frame counted by its fences left for good. In each cycle after that in which no frame of its direction with cells in the buffer reaches its enqueue, wait or discard, the queue manager of the direction appends the waiting frames of one released hold, and that hold ends 2 cycles after its append. Until it ends, a hold refuses commits as listed under Commit checks. A commit is refused on account of a hold that stands from the write of COMMIT until CHECKING clears, and not on account of one that ended before the write. A hold that ends while CHECKING is set may refuse the commit or not.
+
+Frames of a flow that miss the flow table wait on the hold of their PCP entry, and a new flow entry would take the later frames past them. A commit that stages a flow entry is therefore refused with HOLD_PENDING while a PCP entry of the same ingress port still has a hold from an earlier commit. In the same way, the frames of a removed flow entry wait on its hold for the PCP fallback, and a changed PCP entry would send the later frames to another destination past them. A commit that stages a PCP entry is therefore refused with HOLD_PENDING while a flow entry of the same ingress port still has a hold from an earlier commit, whatever the change that made that hold.
 
 A hold compares frame epochs with its own in serial order on 16 bits, which holds for 32,768 epochs. A commit is therefore refused with BUSY while a hold stands whose epoch is 32,768 or more before EPOCH. COMMIT_STATUS.BUSY stays clear in that case, and software waits for the hold to end as it waits for a commit.
 

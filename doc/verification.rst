@@ -160,6 +160,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - recfg_pcp_over_flow_hold
      - A flow's entry removed under load on five other RU ports while its older frames wait in a paused queue, then the PCP fallback of its port moved while the hold of the removal stands, and moved again after the hold has ended while the flow's frames wait in the paused fallback queue.
      - The move is refused with HOLD_PENDING with EPOCH and APPLIED_EPOCH unchanged, no newer frame of the flow leaves while older ones wait, every frame of the flow arrives in order, and the move is accepted once the hold has ended.
+   * - remap_unicast_group
+     - A downlink flow moved under load from a queue of RU port 0 to a group of RU ports 0 to 2 while its older frames wait behind a pause on port 0, then from the group to a queue of RU port 1 while its older copies wait behind a pause on port 1.
+     - No newer frame or copy of the flow leaves any member port while older ones wait, every frame and copy arrives, and the flow's order holds on each egress port.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
@@ -241,7 +244,7 @@ The hardest units have testbenches of their own, each with an independent model 
    * - qm_ul, qm_dl, qm_ul_full, qm_dl_full, qm_dl_mcast, qm_dl_mcast_slots, qm_dl_mcast_slots16, qm_dl_mcast_full
      - Random enqueue, dequeue, discard and flush at small and full size, with and without multicast copies: no cell on two lists, every cell returned.
    * - recfg_holds
-     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap.
+     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap, holds from a queue to a group and from a group to a queue, a move to a group that reaches the old queue and needs no hold, and removals whose PCP fallback is one group or two queues.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
      - Admission budgets and charges, bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words.
    * - ram_*
@@ -307,8 +310,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Per-port multicast copy budgets (copy reservation, copy headroom and the lossy copy threshold) are not built. A multicast frame is charged once, to the queue of its lowest member port.
      - Not built yet.
    * - \-
-     - A remap whose new destination reaches several queues (a multicast group, or a removed flow whose PCP fallback is multicast) gets no hold, so the flow's order across that commit is not kept.
-     - The queue manager appends a side list to one queue only.
+     - The removal of a flow entry gets no hold when the PCP entries of the flow's port name more than one destination, so the flow's order across that commit is not kept.
+     - A hold has one new destination, and the log row of a removal does not name the PCP of the flow's frames.
    * - \-
      - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
      - The read engine accepts one selection per direction per cycle.
@@ -343,8 +346,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
      - Tests not written yet.
    * - \-
-     - Not covered by a top-level test: a multicast remap, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
-     - A multicast remap test is not written yet. Saturation is out of reach of simulation.
+     - Not covered by a top-level test: the removal of a flow entry whose PCP fallback is a multicast group, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
+     - The removal test is not written yet. Saturation is out of reach of simulation.
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
      - The flood is limited by the DU ingress rate.

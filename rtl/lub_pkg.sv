@@ -308,13 +308,16 @@ package lub_pkg;
   // commit request from registers to reconfiguration
   typedef struct packed {logic [NUM_PORTS-1:0] ports;} lub_commit_req_t;
 
-  // remap hold, one side list each
+  // remap hold, one side list each; its new destination is a queue or a group and class
   typedef struct packed {
     logic valid;
     logic pcp_hold;
     lub_flow_key_t key;
     lub_epoch_t epoch;
+    logic new_mcast;
     lub_queue_t new_queue;
+    logic [MC_GROUP_W-1:0] new_group;
+    logic [PRIO_W-1:0] new_cls;
   } lub_hold_t;
 
   // multicast group memberships

@@ -18,8 +18,10 @@ module lub_qm_holds
     input  logic       [FLOW_ID_W-1:0] match_flow_id_i,
     input  logic                       match_flow_valid_i,
     input  logic                       match_flow_hit_i,
-    input  logic                       match_unicast_i,
-    input  lub_queue_t                 match_queue_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the reservation group plays no part in the order of a flow
+    input  lub_dest_t                  match_dest_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  lub_epoch_t                 match_epoch_i,
     output logic       [NUM_HOLDS-1:0] match_o,
     // parking in the enqueue cycle
@@ -69,17 +71,23 @@ module lub_qm_holds
   logic [NUM_HOLDS-1:0] pcp_match;
 
   // a flow hold also takes the frames of its flow that miss the table, as after the removal of
-  // its entry, but only those bound for its new queue, since a later commit may move the PCP
-  // fallback while the hold stands
+  // its entry, when they are bound for its new destination, a queue or a group and class
   always_comb begin
     for (int h = 0; h < int'(NUM_HOLDS); h++) begin
       logic current;
       logic key_hit;
+      logic to_queue;
+      logic to_group;
       logic dest_hit;
       logic pcp_hit;
       current = hold_i[h].valid && !epoch_before(match_epoch_i, hold_i[h].epoch);
       key_hit = match_flow_valid_i && (flow_key(match_port_i, match_flow_id_i) == hold_i[h].key);
-      dest_hit = match_flow_hit_i || (match_unicast_i && (match_queue_i == hold_i[h].new_queue));
+      to_queue = !hold_i[h].new_mcast && (match_dest_i.kind == DEST_UNICAST)
+          && (match_dest_i.dest == hold_i[h].new_queue);
+      to_group = hold_i[h].new_mcast && (match_dest_i.kind == DEST_MCAST)
+          && (MC_GROUP_W'(match_dest_i.dest) == hold_i[h].new_group)
+          && (match_dest_i.cls == hold_i[h].new_cls);
+      dest_hit = match_flow_hit_i || to_queue || to_group;
       pcp_hit = !match_flow_hit_i
           && (match_port_i == hold_i[h].key[FLOW_KEY_W-1-:PORT_W])
           && (match_pcp_i == hold_i[h].key[PRIO_W-1:0]);

@@ -102,6 +102,42 @@ module lub_recfg_holds
     return '0;
   endfunction
 
+  function automatic logic reaches(lub_dest_kind_e kind);
+    return (kind == DEST_UNICAST) || (MCAST_EN && kind == DEST_MCAST);
+  endfunction
+
+  // a queue, or a group with its class
+  function automatic logic same_dest(pcp_entry_t entry, pcp_entry_t other);
+    return (entry.kind == other.kind) && (entry.dest == other.dest)
+        && ((entry.kind != DEST_MCAST) || (entry.cls == other.cls));
+  endfunction
+
+  // the destination of a flow without an entry is that of its PCP, which the row does not name,
+  // so it is known only when every PCP entry of the port that reaches a queue names the same one
+  function automatic pcp_entry_t fallback_entry(pcp_entry_t [NUM_PRIOS-1:0] entries);
+    pcp_entry_t entry;
+    entry = entries[0];
+    for (int c = int'(NUM_PRIOS) - 1; c >= 0; c--) begin
+      if (reaches(entries[c].kind)) begin
+        entry = entries[c];
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic logic fallback_known(pcp_entry_t [NUM_PRIOS-1:0] entries);
+    pcp_entry_t first;
+    logic known;
+    first = fallback_entry(entries);
+    known = reaches(first.kind);
+    for (int c = 0; c < int'(NUM_PRIOS); c++) begin
+      if (reaches(entries[c].kind) && !same_dest(entries[c], first)) begin
+        known = 1'b0;
+      end
+    end
+    return known;
+  endfunction
+
   // every queue that a frame of the port can reach through its PCP table, taking a multicast
   // entry as all its class queues so that no group lookup is needed per priority
   function automatic logic [NUM_QUEUES-1:0] fallback_mask(pcp_entry_t [NUM_PRIOS-1:0] entries);
@@ -230,7 +266,7 @@ module lub_recfg_holds
     end
   end
 
-  // old and new queues of the row
+  // old queues and new destination of the row
   pcp_entry_t [NUM_PRIOS-1:0] port_pcp_cur;
   pcp_entry_t [NUM_PRIOS-1:0] port_pcp_next;
 
@@ -251,18 +287,25 @@ module lub_recfg_holds
   logic row_dir;
   logic row_relevant;
   logic [LOCAL_QUEUES-1:0] local_fence;
-  logic [QUEUE_W-1:0] new_queue;
+  pcp_entry_t new_dest;
+  logic new_known;
 
   always_comb begin
+    if (c_pcp_q || c_new_valid_q) begin
+      new_dest  = c_new_q;
+      new_known = c_new_valid_q && reaches(c_new_q.kind);
+    end else begin
+      new_dest  = fallback_entry(port_pcp_next);
+      new_known = fallback_known(port_pcp_next);
+    end
+
     if (c_pcp_q) begin
       old_mask = c_old_valid_q ? dest_mask(c_old_q, groups_cur_i[MC_GROUP_W'(c_old_q.dest)]) : '0;
-      new_mask = c_new_valid_q ? dest_mask(c_new_q, groups_new_i[MC_GROUP_W'(c_new_q.dest)]) : '0;
     end else begin
       old_mask = c_old_valid_q ? dest_mask(c_old_q, groups_cur_i[MC_GROUP_W'(c_old_q.dest)]) :
           fallback_mask(port_pcp_cur);
-      new_mask = c_new_valid_q ? dest_mask(c_new_q, groups_new_i[MC_GROUP_W'(c_new_q.dest)]) :
-          fallback_mask(port_pcp_next);
     end
+    new_mask = new_known ? dest_mask(new_dest, groups_new_i[MC_GROUP_W'(new_dest.dest)]) : '0;
 
     // frames of a radio port go uplink, frames of a distributed-unit port downlink
     row_dir = port_is_du(c_port) ? 1'(DIR_DL) : 1'(DIR_UL);
@@ -276,13 +319,6 @@ module lub_recfg_holds
     fence_mask = old_mask & ~new_mask;
     local_fence = (row_dir == 1'(DIR_DL)) ? fence_mask[NUM_DL_QUEUES-1:0]
                                            : LOCAL_QUEUES'(fence_mask[NUM_QUEUES-1:NUM_DL_QUEUES]);
-
-    new_queue = '0;
-    for (int q = int'(NUM_QUEUES) - 1; q >= 0; q--) begin
-      if (new_mask[q]) begin
-        new_queue = QUEUE_W'(q);
-      end
-    end
     row_relevant = c_valid_q && (c_flow_pass_q != c_pcp_q);
   end
 
@@ -292,11 +328,10 @@ module lub_recfg_holds
   logic m_pcp_q;
   lub_flow_key_t m_key_q;
   logic [LOCAL_QUEUES-1:0] m_fence_q;
-  logic [QUEUE_W-1:0] m_queue_q;
+  pcp_entry_t m_dest_q;
 
-  // a hold is needed when the flow goes to one new queue while old frames wait in another; the
-  // queue manager appends a side list to one queue, so a flow that can reach several new queues
-  // gets no hold
+  // a hold is needed when the flow has one new destination, a queue or a group, while old frames
+  // wait in a queue that is not among its new queues
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_valid_q <= 1'b0;
@@ -305,15 +340,15 @@ module lub_recfg_holds
       m_pcp_q   <= 1'b0;
       m_key_q   <= '0;
       m_fence_q <= '0;
-      m_queue_q <= '0;
+      m_dest_q  <= '0;
     end else begin
       m_valid_q <= row_relevant;
-      m_need_q  <= row_relevant && $onehot(new_mask) && (fence_mask != '0);
+      m_need_q  <= row_relevant && (new_mask != '0) && (fence_mask != '0);
       m_dir_q   <= row_dir;
       m_pcp_q   <= c_pcp_q;
       m_key_q   <= c_key_q;
       m_fence_q <= local_fence;
-      m_queue_q <= new_queue;
+      m_dest_q  <= new_dest;
     end
   end
 
@@ -323,7 +358,7 @@ module lub_recfg_holds
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] pcp_hold_q;
   lub_flow_key_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] key_q;
   lub_epoch_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] epoch_q;
-  lub_queue_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] queue_q;
+  pcp_entry_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] dest_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] mask_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0][15:0] fence_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] passed;
@@ -399,7 +434,7 @@ module lub_recfg_holds
       pcp_hold_q <= '0;
       key_q <= '0;
       epoch_q <= '0;
-      queue_q <= '0;
+      dest_q <= '0;
       mask_q <= '0;
     end else begin
       drain_q <= drain_i;
@@ -425,7 +460,7 @@ module lub_recfg_holds
                 state_q[d][s] <= HOLD_STAGED;
                 pcp_hold_q[d][s] <= m_pcp_q;
                 key_q[d][s] <= m_key_q;
-                queue_q[d][s] <= m_queue_q;
+                dest_q[d][s] <= m_dest_q;
                 mask_q[d][s] <= m_fence_q;
               end
             end
@@ -482,7 +517,10 @@ module lub_recfg_holds
         hold_o[d][s].pcp_hold = pcp_hold_q[d][s];
         hold_o[d][s].key = key_q[d][s];
         hold_o[d][s].epoch = epoch_q[d][s];
-        hold_o[d][s].new_queue = queue_q[d][s];
+        hold_o[d][s].new_mcast = (dest_q[d][s].kind == DEST_MCAST);
+        hold_o[d][s].new_queue = hold_o[d][s].new_mcast ? '0 : dest_q[d][s].dest;
+        hold_o[d][s].new_group = MC_GROUP_W'(dest_q[d][s].dest);
+        hold_o[d][s].new_cls = dest_q[d][s].cls;
         hold_release_o[d][s] = (state_q[d][s] == HOLD_RELEASING);
       end
     end

@@ -677,15 +677,55 @@ package lub_model_pkg;
       end
     endfunction
 
-    // a remap hold: exactly one new queue, and some other old queue
+    function bit reaches(entry_t entry);
+      return entry.kind == KIND_UNICAST || (entry.kind == KIND_MULTICAST && mcast_en);
+    endfunction
+
+    // a queue, or a group with its class
+    function bit same_destination(entry_t entry, entry_t other);
+      return entry.kind == other.kind && entry.dest == other.dest &&
+          (entry.kind != KIND_MULTICAST || entry.cls == other.cls);
+    endfunction
+
+    // the one destination of a logged key in a bank: its entry, or for a flow without an entry
+    // the PCP entry of its port when every PCP entry of the port that reaches a queue names it
+    function bit key_destination(lub_bank source, int log_key, output entry_t dest);
+      int port;
+      int key;
+      bit found;
+      port = log_key[19:16];
+      key  = log_key[19:0];
+      dest = source.pcp[port][0];
+      if (log_key[20]) begin
+        dest = source.pcp[port][key[2:0]];
+        return reaches(dest);
+      end
+      if (source.flows.exists(key)) begin
+        dest = source.flows[key];
+        return reaches(dest);
+      end
+      found = 1'b0;
+      for (int c = 0; c < NumPrios; c++) begin
+        if (!reaches(source.pcp[port][c])) continue;
+        if (!found) dest = source.pcp[port][c];
+        else if (!same_destination(dest, source.pcp[port][c])) return 1'b0;
+        found = 1'b1;
+      end
+      return found;
+    endfunction
+
+    // a remap hold: one new destination, a queue or a group, and an old queue not among its
+    // queues
     function bit makes_hold(int log_key, lub_bank old_bank, lub_staged old_regs, lub_bank new_bank,
                             lub_staged new_regs);
       int old_queues[$];
       int new_queues[$];
+      entry_t dest;
       key_queues(old_bank, old_regs, log_key, old_queues);
-      key_queues(new_bank, new_regs, log_key, new_queues);
-      if (new_queues.size() != 1) return 1'b0;
-      foreach (old_queues[i]) if (old_queues[i] != new_queues[0]) return 1'b1;
+      if (!key_destination(new_bank, log_key, dest)) return 1'b0;
+      entry_queues(dest, new_regs, log_key[19:16], new_queues);
+      if (new_queues.size() == 0) return 1'b0;
+      foreach (old_queues[i]) if (!(old_queues[i] inside {new_queues})) return 1'b1;
       return 1'b0;
     endfunction
 

@@ -1130,6 +1130,7 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_recfg_flow_over_pcp_hold recfg_flow_over_pcp_hold;
   lub_test_recfg_epoch_wrap recfg_epoch_wrap;
   lub_test_recfg_pcp_over_flow_hold recfg_pcp_over_flow_hold;
+  lub_test_remap_unicast_group remap_unicast_group;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1291,6 +1292,10 @@ function automatic lub_test make_test(string name, lub_env env);
     "recfg_pcp_over_flow_hold": begin
       recfg_pcp_over_flow_hold = new(env);
       return recfg_pcp_over_flow_hold;
+    end
+    "remap_unicast_group": begin
+      remap_unicast_group = new(env);
+      return remap_unicast_group;
     end
     default: return null;
   endcase

@@ -496,6 +496,7 @@ package tb_qm_pkg;
           lub_hold_t hold;
           int port;
           port = int'(cfg.in_base) + $urandom_range(cfg.num_in - 1);
+          hold = '0;
           hold.valid = 1'b1;
           hold.pcp_hold = chance(30);
           hold.key = flow_key(lub_port_t'(port), FLOW_ID_W'($urandom_range(3)));

@@ -14,11 +14,15 @@ module tb_recfg_holds;
     lub_dest_t new_dest;
   } row_t;
 
-  // a hold as the test expects it: its key, new queue and a fence per old queue
+  // a hold as the test expects it: its key, new queue or group and class, and a fence per old
+  // queue
   typedef struct {
     bit pcp;
     lub_flow_key_t key;
+    bit new_mcast;
     int new_queue;
+    int new_group;
+    int new_cls;
     int fence[int];
     bit released;
   } hold_t;
@@ -132,6 +136,22 @@ module tb_recfg_holds;
     return dest;
   endfunction
 
+  function automatic lub_dest_t group_dest(int group, int cls);
+    lub_dest_t dest;
+    dest = '0;
+    dest.kind = DEST_MCAST;
+    dest.dest = QUEUE_W'(group);
+    dest.cls = PRIO_W'(cls);
+    return dest;
+  endfunction
+
+  function automatic lub_dest_t drop_dest();
+    lub_dest_t dest;
+    dest = '0;
+    dest.kind = DEST_DROP;
+    return dest;
+  endfunction
+
   function automatic lub_flow_key_t key_of(int port, int id);
     return {PORT_W'(port), 16'(id)};
   endfunction
@@ -151,14 +171,47 @@ module tb_recfg_holds;
     log_rows.push_back(row);
   endfunction
 
+  // a row with any old and new destination; a removal has no new one
+  function automatic void add_dest_row(bit pcp, lub_flow_key_t key, bit old_valid,
+                                       lub_dest_t old_dest, bit new_valid, lub_dest_t new_dest);
+    row_t row;
+    row.pcp = pcp;
+    row.key = key;
+    row.old_valid = old_valid;
+    row.old_dest = old_dest;
+    row.new_valid = new_valid;
+    row.new_dest = new_dest;
+    log_rows.push_back(row);
+  endfunction
+
   function automatic void expect_hold(bit pcp, lub_flow_key_t key, int new_queue, int old_queues[$]);
     hold_t entry;
     entry.pcp = pcp;
     entry.key = key;
+    entry.new_mcast = 1'b0;
     entry.new_queue = new_queue;
+    entry.new_group = 0;
+    entry.new_cls = 0;
     foreach (old_queues[i]) entry.fence[old_queues[i]] = -1;
     entry.released = 1'b0;
     expected.push_back(entry);
+  endfunction
+
+  function automatic void expect_group_hold(bit pcp, lub_flow_key_t key, int group, int cls,
+                                            int old_queues[$]);
+    expect_hold(pcp, key, 0, old_queues);
+    expected[$].new_mcast = 1'b1;
+    expected[$].new_group = group;
+    expected[$].new_cls = cls;
+  endfunction
+
+  function automatic int holds_standing();
+    int count;
+    count = 0;
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      for (int s = 0; s < int'(NUM_HOLDS); s++) count += int'(hold[d][s].valid);
+    end
+    return count;
   endfunction
 
   function automatic bit fences_passed(hold_t entry);
@@ -259,9 +312,20 @@ module tb_recfg_holds;
                 fail($sformatf("hold %h released before its old queues passed their fences",
                                expected[found].key));
               end
-              if (int'(hold[d][s].new_queue) != expected[found].new_queue) begin
+              if (hold[d][s].new_mcast != expected[found].new_mcast) begin
+                fail($sformatf("hold %h released to a %s, expected a %s", expected[found].key,
+                               hold[d][s].new_mcast ? "group" : "queue",
+                               expected[found].new_mcast ? "group" : "queue"));
+              end else if (!expected[found].new_mcast &&
+                           int'(hold[d][s].new_queue) != expected[found].new_queue) begin
                 fail($sformatf("hold %h released to queue %0d, expected %0d", expected[found].key,
                                hold[d][s].new_queue, expected[found].new_queue));
+              end else if (expected[found].new_mcast &&
+                           (int'(hold[d][s].new_group) != expected[found].new_group ||
+                            int'(hold[d][s].new_cls) != expected[found].new_cls)) begin
+                fail($sformatf("hold %h released to group %0d class %0d, expected %0d class %0d",
+                               expected[found].key, hold[d][s].new_group, hold[d][s].new_cls,
+                               expected[found].new_group, expected[found].new_cls));
               end
               expected[found].released = 1'b1;
             end
@@ -420,6 +484,42 @@ module tb_recfg_holds;
 
     settle();
     if (released_count() != 9) fail("the PCP hold of an empty old queue did not end");
+
+    // multicast destinations: a flow moved from a queue to a group, one moved from a group to a
+    // queue, and one moved to a group that reaches its old queue, which needs no hold
+    groups[3] = NUM_RU'(8'b0000_0111);
+    groups[4] = NUM_RU'(8'b0000_0101);
+    add_dest_row(1'b1, key_of(9, 0), 1'b1, drop_dest(), 1'b1, group_dest(3, 5));
+    add_dest_row(1'b1, key_of(8, 0), 1'b1, drop_dest(), 1'b1, unicast(6));
+    add_dest_row(1'b1, key_of(8, 1), 1'b1, drop_dest(), 1'b1, unicast(7));
+    add_dest_row(1'b0, key_of(8, 'h0501), 1'b1, unicast(10), 1'b1, group_dest(3, 5));
+    add_dest_row(1'b0, key_of(8, 'h0502), 1'b1, group_dest(4, 1), 1'b1, unicast(17));
+    add_dest_row(1'b0, key_of(8, 'h0503), 1'b1, unicast(13), 1'b1, group_dest(3, 5));
+    expect_group_hold(1'b0, key_of(8, 'h0501), 3, 5, '{10});
+    expect_hold(1'b0, key_of(8, 'h0502), 17, '{1});
+    commit(1'b0, accepted);
+    if (holds_standing() != 2) fail($sformatf("%0d holds for two multicast remaps", holds_standing()));
+    set_enq(10, 5);
+    set_enq(1, 2);
+    drain_epoch();
+    set_out(10, 5);
+    settle();
+    if (released_count() != 10) fail("the hold to a group did not end at its fence alone");
+    set_out(1, 2);
+    settle();
+    if (released_count() != 11) fail("the hold from a group did not end at its fence");
+
+    // removed entries: the PCP fallback of port 9 is one group, that of port 8 two queues
+    add_dest_row(1'b0, key_of(9, 'h0601), 1'b1, unicast(2), 1'b0, drop_dest());
+    add_dest_row(1'b0, key_of(8, 'h0504), 1'b1, unicast(2), 1'b0, drop_dest());
+    expect_group_hold(1'b0, key_of(9, 'h0601), 3, 5, '{2});
+    commit(1'b0, accepted);
+    if (holds_standing() != 1) fail($sformatf("%0d holds for two removals", holds_standing()));
+    set_enq(2, 3);
+    drain_epoch();
+    set_out(2, 3);
+    settle();
+    if (released_count() != 12) fail("the hold of a removal to a group did not end at its fence");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
