@@ -160,8 +160,8 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - recfg_pcp_over_flow_hold
      - A flow's entry removed under load on five other RU ports while its older frames wait in a paused queue, then the PCP fallback of its port moved while the hold of the removal stands, and moved again after the hold has ended while the flow's frames wait in the paused fallback queue.
      - The move is refused with HOLD_PENDING with EPOCH and APPLIED_EPOCH unchanged, no newer frame of the flow leaves while older ones wait, every frame of the flow arrives in order, and the move is accepted once the hold has ended.
-   * - remap_unicast_group
-     - A downlink flow moved under load from a queue of RU port 0 to a group of RU ports 0 to 2 while its older frames wait behind a pause on port 0, then from the group to a queue of RU port 1 while its older copies wait behind a pause on port 1.
+   * - remap_unicast_group, remap_removal_group
+     - A downlink flow moved under load from a queue of RU port 0 to a group of RU ports 0 to 2 while its older frames wait behind a pause on port 0, then from the group to a queue of RU port 1 while its older copies wait behind a pause on port 1, and a downlink flow whose entry is removed while its older frames wait behind a pause, so that it falls back to a PCP entry that names a group.
      - No newer frame or copy of the flow leaves any member port while older ones wait, every frame and copy arrives, and the flow's order holds on each egress port.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
@@ -346,8 +346,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
      - Tests not written yet.
    * - \-
-     - Not covered by a top-level test: the removal of a flow entry whose PCP fallback is a multicast group, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
-     - The removal test is not written yet. Saturation is out of reach of simulation.
+     - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
+     - Saturation is out of reach of simulation.
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
      - The flood is limited by the DU ingress rate.

@@ -1131,6 +1131,7 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_recfg_epoch_wrap recfg_epoch_wrap;
   lub_test_recfg_pcp_over_flow_hold recfg_pcp_over_flow_hold;
   lub_test_remap_unicast_group remap_unicast_group;
+  lub_test_remap_removal_group remap_removal_group;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1296,6 +1297,10 @@ function automatic lub_test make_test(string name, lub_env env);
     "remap_unicast_group": begin
       remap_unicast_group = new(env);
       return remap_unicast_group;
+    end
+    "remap_removal_group": begin
+      remap_removal_group = new(env);
+      return remap_removal_group;
     end
     default: return null;
   endcase

@@ -202,3 +202,56 @@ class lub_test_remap_unicast_group extends lub_test_more;
     env.check_empty();
   endtask
 endclass
+
+// flow 0x0A02 of DU port 8 loses its entry (queue 2, RU port 0) while older frames wait behind a
+// pause on port 0, so it falls back to PCP 2 of its port, which sends it to group 3 (RU ports 0
+// to 2, class 5)
+class lub_test_remap_removal_group extends lub_test_remap_unicast_group;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int older[int];
+    int removed[int];
+    int error;
+    flow = make_flow(8, 1'b1, 'h0A02, 1'b1, 2, KIND_UNICAST, 2, 2);
+    env.add_flow(flow);
+    env.add_flow(make_flow(8, 1'b0, 0, 1'b1, 2, KIND_MULTICAST, 3, 5));
+    for (int c = 0; c < 5; c++) begin
+      env.add_flow(make_flow(9, 1'b0, 0, 1'b1, c, KIND_UNICAST, 24 + 8 * c, 0));
+    end
+    for (int p = 1; p < NumRu; p++) begin
+      env.add_flow(make_flow(p, 1'b0, 0, 1'b1, 0, KIND_UNICAST, 64 + 8 * (p % 2), 0));
+    end
+    env.write(RegMcGroup + 16'(4 * 3), 8'h07);
+    env.apply_plan(env.plan);
+    start_watch(10'h007);
+    fork
+      load(10'h2FE);
+    join_none
+    env.cycles(2000);
+
+    env.stall_ok = 1'b1;
+    env.pause.set(0, 8'h04);
+    send_flow(8, 200, older);
+    env.cycles(200);
+    env.stage_flow(8, 'h0A02, KIND_UNICAST, 2, 2, 0, error, 1'b1);
+    env.commit(10'h100, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    $display("flow entry removed at %0d, epoch %0d", cycle_count, env.epoch);
+    send_flow(8, 300, removed);
+    env.cycles(1000);
+    check_parked(removed, "to the group while older ones waited in queue 2");
+    env.pause.set(0, 8'h00);
+    env.cycles(3000);
+    env.stall_ok = 1'b0;
+    loading = 1'b0;
+    env.drain();
+    check_sent(0, older, "older frames");
+    for (int p = 0; p < 3; p++) check_sent(p, removed, "frames sent to the group");
+    for (int p = 0; p < 3; p++) void'(order_errors(p, ids));
+    env.check_counters(10'h3FF, '1);
+    env.check_empty();
+  endtask
+endclass
