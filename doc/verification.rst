@@ -292,7 +292,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
+All 79 tests registered before recfg_pcp_over_flow_hold, remap_unicast_group and remap_removal_group (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and passed. Those three were run alone on the simulator and pass, with the reconfiguration tests and the unit tests of the holds and the queue manager, and each was also run alone on Verilator and passes, but neither make test nor make coverage has been run with them. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
 
 Known issues
 ------------
