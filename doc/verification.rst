@@ -163,6 +163,12 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - recfg_fence_at_start, recfg_flow_over_pcp_hold, recfg_epoch_wrap
      - The counterexamples of the protocol models: an old frame caught selected but not started behind a pause when its flow is moved to a strict queue, a flow's first entry staged while a PCP hold of its port stands, and 32,769 commits while a hold stands.
      - The old frame leaves first, the flow entry is refused with HOLD_PENDING until the hold ends, and the last commit is refused with BUSY, with the parked frame kept behind the old one.
+   * - recfg_pcp_fallback_held
+     - A flow's entry removed under load on five other RU ports while its older frames wait in a paused queue, then the PCP fallback of its port moved while the hold of the removal stands, and moved again after the hold has ended while the flow's frames wait in the paused fallback queue.
+     - The move is refused with HOLD_PENDING with EPOCH and APPLIED_EPOCH unchanged, no newer frame of the flow leaves while older ones wait, every frame of the flow arrives in order, and the move is accepted once the hold has ended.
+   * - remap_unicast_group, remap_removal_group
+     - A downlink flow moved under load from a queue of RU port 0 to a group of RU ports 0 to 2 while its older frames wait behind a pause on port 0, then from the group to a queue of RU port 1 while its older copies wait behind a pause on port 1, and a downlink flow whose entry is removed while its older frames wait behind a pause, so that it falls back to a PCP entry that names a group.
+     - No newer frame or copy of the flow leaves any member port while older ones wait, every frame and copy arrives, and the flow's order holds on each egress port.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
@@ -264,7 +270,7 @@ The hardest units have testbenches of their own, each with an independent model 
    * - qm_count_share, qm_count_share_full
      - The read counts at 64 cells and at full size under a release in every cycle while the walker sends a cell in every cycle: the walker never waits, both lanes meet on one cell in one cycle and in consecutive cycles, every cell is freed once, with its charge, within 8 cycles of its last read.
    * - recfg_holds
-     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands, a hold whose old queue is empty, holds with several old queues and counts that wrap.
+     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap, holds from a queue to a group and from a group to a queue, a move to a group that reaches the old queue and needs no hold, and removals whose PCP fallback is one group or two queues.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
      - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words.
    * - ram_*
@@ -313,6 +319,7 @@ Running
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
 All 79 registered tests (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and pass. The multicast tests (mcast_*) were registered later and run one at a time on the simulator, where mcast_remap_to_unicast, mcast_residence_8 and mcast_drain_loaded pass and the six others fail as listed under Known issues. On Verilator mcast_remap_to_unicast and mcast_residence_8 pass and mcast_drain_loaded fails as listed, so make coverage leaves the latter out. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
+All 79 tests registered before recfg_pcp_fallback_held, remap_unicast_group and remap_removal_group (top-level, unit, RAM wrapper and formal harness tests) were run by make test on the simulator and passed. Those three were run alone on the simulator and pass, with the reconfiguration tests and the unit tests of the holds and the queue manager, and each was also run alone on Verilator and passes, but neither make test nor make coverage has been run with them. Run four at a time on eight cores they take about ten minutes together. recfg_epoch_wrap and recfg_random take 80 to 150 seconds each, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and recfg_refusals, with one test of each unit testbench, and they pass there. Under Verilator the RTL reached 98.4 % of its lines and 98.1 % of its branches in make coverage.
 
 Known issues
 ------------
@@ -349,6 +356,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - mcast_remap_removed_fallback
      - A flow whose entry is removed while its PCP fallback is a group gets no hold, so a newer copy passes older frames of the flow on the old port.
      - The queue manager appends a side list to one queue only.
+     - Per-port multicast copy budgets (copy reservation, copy headroom and the lossy copy threshold) are not built. A multicast frame is charged once, to the queue of its lowest member port.
+     - Not built yet.
+   * - \-
+     - The removal of a flow entry gets no hold when the PCP entries of the flow's port name more than one destination, so the flow's order across that commit is not kept.
+     - A hold has one new destination, and the log row of a removal does not name the PCP of the flow's frames.
    * - \-
      - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
      - The read engine accepts one selection per direction per cycle. mcast_residence_8 sees the 7-cycle spread and still passes with 17 cycles to spare.
@@ -397,14 +409,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - During traffic the model keeps the copies of a frame that admission may have dropped, until a drain settles them, so near a copy budget it can take a later copy as refused for certain too early.
      - The model does not learn an uncertain frame's outcome. The copy tests keep cell budgets far from full.
    * - \-
-     - When a flow entry has been removed and its hold still stands, a later commit that moves the port's PCP fallback for that flow sends the flow's newer frames to the new fallback, where the removal hold does not park them, so the flow's order across the two commits is not kept. No test covers it.
-     - A hold appends its side list to one queue. Refusing such a PCP change while the hold stands would need a specification decision.
-   * - \-
      - The reference model keeps remap epochs under 20-bit keys, so a PCP key can share its value with the key of a flow whose identifier is 0 to 7, which can make the model accept a frame as possibly held when it was not.
      - The model can only be too lenient here, never fail a correct design.
    * - \-
-     - In recfg_random a PCP hold (port 8, PCP 0) was seen standing for 30,000 cycles or more after the testbench had estimated its end, so the test accepts HOLD_PENDING for a flow entry of a port whose PCP hold it saw end. Whether the hold lasts too long or the estimate is early is not known.
-     - Open. The testbench does not see the fence of a hold.
+     - recfg_random accepts HOLD_PENDING for a flow entry of a port whose PCP hold the testbench has seen end, which would hide a hold that outlives its fences. In runs with the holds' states, fences and queue counts traced (seed 47 with 500 and 1,000 operations, seed 48 with 500), holds of up to 69,000 cycles were seen, each waiting while an unpaused round-robin queue of an oversubscribed RU port sent the frames of other flows counted by its fence, the testbench never estimated the end of a hold before the design released it, and the allowance was never used.
+     - The allowance stays until the reference model predicts HOLD_PENDING from the specification.
    * - \-
      - The protocol models still select, by their constants, the design as it was before the fixes of their four faults. Runs with the fixed values took over five minutes on two cores (the pipeline model passed in 501 s), and the liveness proof of the message model did not finish.
      - The models are not yet cut down to run within five minutes at the fixed values.

@@ -1110,6 +1110,7 @@ endclass
 `include "lub_tests_more.svh"
 `include "lub_tests_mcast.svh"
 `include "lub_tests_mcast_drain.svh"
+`include "lub_tests_holds.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1131,6 +1132,9 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_recfg_fence_at_start recfg_fence_at_start;
   lub_test_recfg_flow_over_pcp_hold recfg_flow_over_pcp_hold;
   lub_test_recfg_epoch_wrap recfg_epoch_wrap;
+  lub_test_recfg_pcp_fallback_held recfg_pcp_fallback_held;
+  lub_test_remap_unicast_group remap_unicast_group;
+  lub_test_remap_removal_group remap_removal_group;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1297,6 +1301,18 @@ function automatic lub_test make_test(string name, lub_env env);
         "mcast_remap_removed_fallback", "mcast_residence_8", "mcast_drain_loaded",
         "mcast_lossless_paused_member", "mcast_lossy_slow_member", "mcast_buffer_exhaust":
     return make_mcast_test(name, env);
+    "recfg_pcp_fallback_held": begin
+      recfg_pcp_fallback_held = new(env);
+      return recfg_pcp_fallback_held;
+    end
+    "remap_unicast_group": begin
+      remap_unicast_group = new(env);
+      return remap_unicast_group;
+    end
+    "remap_removal_group": begin
+      remap_removal_group = new(env);
+      return remap_removal_group;
+    end
     default: return null;
   endcase
 endfunction
