@@ -298,7 +298,6 @@ module lub_qm
 
   // remap holds, matched at the last cell
   logic       [NUM_HOLDS-1:0] hold_match;
-  logic       [NUM_HOLDS-1:0] out_match_q;
   logic                       park;
   logic                       link_free;
   logic                       holds_busy;
@@ -351,7 +350,6 @@ module lub_qm
       out_port_q        <= ev_i.hdr.port;
       out_dest_q        <= mcast_end ? assembly_next.acct.queue : ev_i.res.dest.dest;
       out_dest_valid_q  <= mcast_end || (ev_i.res.dest.kind == DEST_UNICAST);
-      out_match_q       <= hold_match;
       out_members_q     <= linked;
       out_cls_q         <= ev_i.res.dest.cls;
     end
@@ -391,9 +389,9 @@ module lub_qm
       .match_queue_i     (ev_i.res.dest.dest),
       .match_epoch_i     (ev_i.hdr.epoch),
       .match_o           (hold_match),
-      .park_check_i      ((outcome_q == OUTCOME_ENQUEUE) || (outcome_q == OUTCOME_COPY)),
+      .park_check_i      ((outcome_d == OUTCOME_ENQUEUE) || (outcome_d == OUTCOME_COPY)),
+      .park_match_i      (hold_match),
       .park_copy_i       (outcome_q == OUTCOME_COPY),
-      .park_match_i      (out_match_q),
       .park_ptr_i        (out_frame_q.first),
       .park_o            (park),
       .park_idx_o        (park_idx),

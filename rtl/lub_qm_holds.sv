@@ -22,10 +22,10 @@ module lub_qm_holds
     input  lub_queue_t                 match_queue_i,
     input  lub_epoch_t                 match_epoch_i,
     output logic       [NUM_HOLDS-1:0] match_o,
-    // parking in the enqueue cycle
+    // parking in the enqueue cycle, decided in the cycle before
     input  logic                       park_check_i,
-    input  logic                       park_copy_i,
     input  logic       [NUM_HOLDS-1:0] park_match_i,
+    input  logic                       park_copy_i,
     input  lub_ptr_t                   park_ptr_i,
     output logic                       park_o,
     output logic       [   HOLD_W-1:0] park_idx_o,
@@ -91,21 +91,55 @@ module lub_qm_holds
   // the order of a flow that misses the table follows its flow hold, not that of its PCP
   assign match_o = (flow_match != '0) ? flow_match : pcp_match;
 
-  // park on the lowest matching hold not yet released
-  logic [NUM_HOLDS-1:0] park_hit;
-  logic [   HOLD_W-1:0] park_idx;
-
-  assign park_hit = park_match_i & ~released_q;
-  assign park_o   = park_check_i && (park_hit != '0);
+  // release state of the next cycle
+  logic [NUM_HOLDS-1:0] released_d;
+  logic [   HOLD_W-1:0] append_idx;
+  logic                 append;
 
   always_comb begin
-    park_idx = '0;
+    released_d = released_q;
+    for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+      if (!hold_valid[h]) begin
+        released_d[h] = 1'b0;
+      end
+    end
+    if (append) begin
+      released_d[append_idx] = 1'b1;
+    end
+  end
+
+  // park on the lowest matching hold not yet released, decided a cycle ahead against the
+  // release state of the enqueue cycle so that the enqueue starts from a register
+  logic [NUM_HOLDS-1:0] park_hit;
+  logic [   HOLD_W-1:0] park_idx_d;
+  logic                 park_q;
+  logic [   HOLD_W-1:0] park_idx_q;
+
+  assign park_hit = park_match_i & ~released_d;
+
+  always_comb begin
+    park_idx_d = '0;
     for (int h = int'(NUM_HOLDS) - 1; h >= 0; h--) begin
       if (park_hit[h]) begin
-        park_idx = HOLD_W'(h);
+        park_idx_d = HOLD_W'(h);
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_q     <= 1'b0;
+      park_idx_q <= '0;
+    end else begin
+      park_q     <= park_check_i && (park_hit != '0);
+      park_idx_q <= park_idx_d;
+    end
+  end
+
+  logic [HOLD_W-1:0] park_idx;
+
+  assign park_o   = park_q;
+  assign park_idx = park_idx_q;
 
   // a parked copy waits on the copy side lists, not on this one
   logic park_frame;
@@ -117,9 +151,6 @@ module lub_qm_holds
   assign link_wr_next_o  = park_ptr_i;
 
   // one release per cycle in which no outcome writes a frame link
-  logic [HOLD_W-1:0] append_idx;
-  logic              append;
-
   always_comb begin
     append_idx = '0;
     for (int h = int'(NUM_HOLDS) - 1; h >= 0; h--) begin
@@ -145,12 +176,10 @@ module lub_qm_holds
       pending_q     <= '0;
       released_q    <= '0;
     end else begin
+      released_q <= released_d;
       for (int h = 0; h < int'(NUM_HOLDS); h++) begin
         if (hold_release_i[h]) begin
           pending_q[h] <= 1'b1;
-        end
-        if (!hold_valid[h]) begin
-          released_q[h] <= 1'b0;
         end
       end
       if (park_frame) begin
@@ -158,7 +187,6 @@ module lub_qm_holds
       end
       if (append) begin
         pending_q[append_idx]     <= 1'b0;
-        released_q[append_idx]    <= 1'b1;
         side_frames_q[append_idx] <= '0;
       end
     end
