@@ -46,81 +46,59 @@ module lub_csr_counters
   localparam int unsigned RX_BYTES = 0;
   localparam int unsigned TX_BYTES = 1;
 
-  // registered events
-  logic [NUM_PORTS-1:0] rx_eof_q;
-  logic [NUM_PORTS-1:0] rx_bad_q;
-  logic [NUM_PORTS-1:0][FRAME_LEN_W-1:0] rx_len_q;
-  logic [NUM_DIRS-1:0] done_valid_q;
-  lub_port_t [NUM_DIRS-1:0] done_port_q;
-  lub_queue_t [NUM_DIRS-1:0] done_queue_q;
-  logic [NUM_DIRS-1:0] done_drop_q;
-  logic [NUM_DIRS-1:0] done_queue_valid_q;
-  logic [NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len_q;
-  logic [NUM_PORTS-1:0] txf_valid_q;
-  logic [NUM_PORTS-1:0][FRAME_LEN_W-1:0] txf_len_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_eof_q <= '0;
-      rx_bad_q <= '0;
-      rx_len_q <= '0;
-      done_valid_q <= '0;
-      done_port_q <= '0;
-      done_queue_q <= '0;
-      done_drop_q <= '0;
-      done_queue_valid_q <= '0;
-      done_len_q <= '0;
-      txf_valid_q <= '0;
-      txf_len_q <= '0;
-    end else begin
-      rx_eof_q <= rx_eof_i;
-      for (int p = 0; p < int'(NUM_PORTS); p++) begin
-        rx_bad_q[p] <= rx_eof_i[p] && (rx_status_i[p] != RX_OK);
-      end
-      rx_len_q <= rx_len_i;
-      done_valid_q <= done_valid_i;
-      done_port_q <= done_port_i;
-      done_queue_q <= done_queue_i;
-      done_drop_q <= done_drop_i;
-      done_queue_valid_q <= done_queue_valid_i;
-      done_len_q <= done_len_i;
-      txf_valid_q <= txf_valid_i;
-      txf_len_q <= txf_len_i;
-    end
-  end
-
-  // increments per entry
-  logic [PORT_FRAME_ENTRIES-1:0][FRAME_INC_W-1:0] port_frame_inc;
-  logic [PORT_BYTE_ENTRIES-1:0][BYTE_INC_W-1:0] port_byte_inc;
-  logic [NUM_QUEUES-1:0][FRAME_INC_W-1:0] queue_drop_inc;
-  logic [NUM_QUEUES-1:0][BYTE_INC_W-1:0] queue_byte_inc;
+  // increments per entry, registered from the events so that the decode of the queue and port
+  // stays off the accumulator adders
+  logic [PORT_FRAME_ENTRIES-1:0][FRAME_INC_W-1:0] port_frame_inc_d;
+  logic [PORT_FRAME_ENTRIES-1:0][FRAME_INC_W-1:0] port_frame_inc_q;
+  logic [PORT_BYTE_ENTRIES-1:0][BYTE_INC_W-1:0] port_byte_inc_d;
+  logic [PORT_BYTE_ENTRIES-1:0][BYTE_INC_W-1:0] port_byte_inc_q;
+  logic [NUM_QUEUES-1:0][FRAME_INC_W-1:0] queue_drop_inc_d;
+  logic [NUM_QUEUES-1:0][FRAME_INC_W-1:0] queue_drop_inc_q;
+  logic [NUM_QUEUES-1:0][BYTE_INC_W-1:0] queue_byte_inc_d;
+  logic [NUM_QUEUES-1:0][BYTE_INC_W-1:0] queue_byte_inc_q;
 
   always_comb begin
     for (int p = 0; p < int'(NUM_PORTS); p++) begin
-      port_frame_inc[PORT_FRAME_KINDS*p+RX_FRAMES] = FRAME_INC_W'(rx_eof_q[p]);
-      port_frame_inc[PORT_FRAME_KINDS*p+RX_ERRORS] = FRAME_INC_W'(rx_bad_q[p]);
-      port_frame_inc[PORT_FRAME_KINDS*p+RX_DROPS] = '0;
-      port_frame_inc[PORT_FRAME_KINDS*p+TX_FRAMES] = FRAME_INC_W'(txf_valid_q[p]);
-      port_byte_inc[PORT_BYTE_KINDS*p+RX_BYTES] = rx_eof_q[p] ? BYTE_INC_W'(rx_len_q[p]) : '0;
-      port_byte_inc[PORT_BYTE_KINDS*p+TX_BYTES] = txf_valid_q[p] ? BYTE_INC_W'(txf_len_q[p]) : '0;
+      port_frame_inc_d[PORT_FRAME_KINDS*p+RX_FRAMES] = FRAME_INC_W'(rx_eof_i[p]);
+      port_frame_inc_d[PORT_FRAME_KINDS*p+RX_ERRORS] =
+          FRAME_INC_W'(rx_eof_i[p] && (rx_status_i[p] != RX_OK));
+      port_frame_inc_d[PORT_FRAME_KINDS*p+RX_DROPS] = '0;
+      port_frame_inc_d[PORT_FRAME_KINDS*p+TX_FRAMES] = FRAME_INC_W'(txf_valid_i[p]);
+      port_byte_inc_d[PORT_BYTE_KINDS*p+RX_BYTES] = rx_eof_i[p] ? BYTE_INC_W'(rx_len_i[p]) : '0;
+      port_byte_inc_d[PORT_BYTE_KINDS*p+TX_BYTES] =
+          txf_valid_i[p] ? BYTE_INC_W'(txf_len_i[p]) : '0;
       for (int d = 0; d < int'(NUM_DIRS); d++) begin
-        if (done_valid_q[d] && done_drop_q[d] && done_port_q[d] == lub_port_t'(p)) begin
-          port_frame_inc[PORT_FRAME_KINDS*p+RX_DROPS] += FRAME_INC_W'(1);
+        if (done_valid_i[d] && done_drop_i[d] && done_port_i[d] == lub_port_t'(p)) begin
+          port_frame_inc_d[PORT_FRAME_KINDS*p+RX_DROPS] += FRAME_INC_W'(1);
         end
       end
     end
     for (int q = 0; q < int'(NUM_QUEUES); q++) begin
-      queue_drop_inc[q] = '0;
-      queue_byte_inc[q] = '0;
+      queue_drop_inc_d[q] = '0;
+      queue_byte_inc_d[q] = '0;
       for (int d = 0; d < int'(NUM_DIRS); d++) begin
-        if (done_valid_q[d] && done_queue_valid_q[d] && done_queue_q[d] == lub_queue_t'(q)) begin
-          if (done_drop_q[d]) begin
-            queue_drop_inc[q] += FRAME_INC_W'(1);
+        if (done_valid_i[d] && done_queue_valid_i[d] && done_queue_i[d] == lub_queue_t'(q)) begin
+          if (done_drop_i[d]) begin
+            queue_drop_inc_d[q] += FRAME_INC_W'(1);
           end else begin
-            queue_byte_inc[q] += BYTE_INC_W'(done_len_q[d]);
+            queue_byte_inc_d[q] += BYTE_INC_W'(done_len_i[d]);
           end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_frame_inc_q <= '0;
+      port_byte_inc_q  <= '0;
+      queue_drop_inc_q <= '0;
+      queue_byte_inc_q <= '0;
+    end else begin
+      port_frame_inc_q <= port_frame_inc_d;
+      port_byte_inc_q  <= port_byte_inc_d;
+      queue_drop_inc_q <= queue_drop_inc_d;
+      queue_byte_inc_q <= queue_byte_inc_d;
     end
   end
 
@@ -141,7 +119,7 @@ module lub_csr_counters
   ) u_port_frames (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .inc_i      (port_frame_inc),
+      .inc_i      (port_frame_inc_q),
       .init_done_o(bank_init_done[BANK_PORT_FRAMES]),
       .req_valid_i(request(req_bank_i, req_valid_i, BANK_PORT_FRAMES)),
       .req_index_i($clog2(PORT_FRAME_ENTRIES)'(req_entry_i)),
@@ -158,7 +136,7 @@ module lub_csr_counters
   ) u_port_bytes (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .inc_i      (port_byte_inc),
+      .inc_i      (port_byte_inc_q),
       .init_done_o(bank_init_done[BANK_PORT_BYTES]),
       .req_valid_i(request(req_bank_i, req_valid_i, BANK_PORT_BYTES)),
       .req_index_i($clog2(PORT_BYTE_ENTRIES)'(req_entry_i)),
@@ -175,7 +153,7 @@ module lub_csr_counters
   ) u_queue_drops (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .inc_i      (queue_drop_inc),
+      .inc_i      (queue_drop_inc_q),
       .init_done_o(bank_init_done[BANK_QUEUE_DROPS]),
       .req_valid_i(request(req_bank_i, req_valid_i, BANK_QUEUE_DROPS)),
       .req_index_i($clog2(NUM_QUEUES)'(req_entry_i)),
@@ -192,7 +170,7 @@ module lub_csr_counters
   ) u_queue_bytes (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .inc_i      (queue_byte_inc),
+      .inc_i      (queue_byte_inc_q),
       .init_done_o(bank_init_done[BANK_QUEUE_BYTES]),
       .req_valid_i(request(req_bank_i, req_valid_i, BANK_QUEUE_BYTES)),
       .req_index_i($clog2(NUM_QUEUES)'(req_entry_i)),
