@@ -80,11 +80,14 @@ module lub_adm
 
   // budgets
   lub_cnt_t [NUM_QUEUES-1:0] qmin_used;
-  lub_cnt_t [NUM_QUEUES-1:0] shared_used;
   lub_cnt_t [NUM_RGROUPS-1:0] resv_used;
   lub_cnt_t [NUM_POOLS-1:0] pool_shared;
   lub_cnt_t [NUM_PP-1:0] pp_cells;
   lub_cnt_t [NUM_PP-1:0] pp_headroom;
+  lub_cnt_t [NUM_QUEUES-1:0] qmin_base;
+  lub_cnt_t [NUM_QUEUES-1:0] shared_base;
+  lub_cnt_t [NUM_RGROUPS-1:0] resv_base;
+  lub_cnt_t [NUM_PP-1:0] hr_base;
   lub_cnt_t [NUM_QUEUES-1:0] qmin_target;
   lub_cnt_t [NUM_QUEUES-1:0] qmin_carve;
   logic [NUM_QUEUES-1:0] qmin_ready;
@@ -106,10 +109,23 @@ module lub_adm
     end
   end
 
-  // admission pipelines, uplink decided first within a cycle
+  // admission pipelines, uplink decided first within a cycle; the budgets are compared on the
+  // counts without the charges of the cycle before, which the pipelines add themselves
   logic [NUM_DIRS-1:0] chg_valid;
   lub_charge_t [NUM_DIRS-1:0] chg;
   logic [NUM_DIRS-1:0] dir_lossless_drop;
+  logic [NUM_DIRS-1:0] chg_valid_q;
+  lub_charge_t [NUM_DIRS-1:0] chg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chg_valid_q <= '0;
+      chg_q       <= '0;
+    end else begin
+      chg_valid_q <= chg_valid;
+      chg_q       <= chg;
+    end
+  end
 
   lub_adm_pipe #(
       .DIR     (DIR_UL),
@@ -136,19 +152,21 @@ module lub_adm
       .queue_enable_i (queue_enable_i[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
       .mc_groups_i    (mc_groups_i),
       .queue_pool_i   (queue_pool[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
-      .qmin_used_i    (qmin_used[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .qmin_used_i    (qmin_base[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
       .qmin_target_i  (qmin_target[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
       .qmin_carve_i   (qmin_carve[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
       .qmin_ready_i   (qmin_ready[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
-      .shared_used_i  (shared_used[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
-      .resv_used_i    (resv_used),
+      .shared_used_i  (shared_base[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .resv_used_i    (resv_base),
       .resv_target_i  (resv_target),
       .resv_carve_i   (resv_carve),
       .resv_ready_i   (resv_ready),
       .pool_free_i    (pool_free),
-      .hr_used_i      (pp_headroom[UL_PP_BASE+:UL_PP]),
+      .hr_used_i      (hr_base[UL_PP_BASE+:UL_PP]),
       .hr_target_i    (hr_target[UL_PP_BASE+:UL_PP]),
       .hr_carve_i     (hr_carve[UL_PP_BASE+:UL_PP]),
+      .flight_valid_i (chg_valid_q),
+      .flight_i       (chg_q),
       .prior_valid_i  (1'b0),
       .prior_charge_i ('0),
       .chg_valid_o    (chg_valid[DIR_UL]),
@@ -181,19 +199,21 @@ module lub_adm
       .queue_enable_i (queue_enable_i[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
       .mc_groups_i    (mc_groups_i),
       .queue_pool_i   (queue_pool[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
-      .qmin_used_i    (qmin_used[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .qmin_used_i    (qmin_base[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
       .qmin_target_i  (qmin_target[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
       .qmin_carve_i   (qmin_carve[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
       .qmin_ready_i   (qmin_ready[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
-      .shared_used_i  (shared_used[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
-      .resv_used_i    (resv_used),
+      .shared_used_i  (shared_base[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .resv_used_i    (resv_base),
       .resv_target_i  (resv_target),
       .resv_carve_i   (resv_carve),
       .resv_ready_i   (resv_ready),
       .pool_free_i    (pool_free),
-      .hr_used_i      (pp_headroom[DL_PP_BASE+:DL_PP]),
+      .hr_used_i      (hr_base[DL_PP_BASE+:DL_PP]),
       .hr_target_i    (hr_target[DL_PP_BASE+:DL_PP]),
       .hr_carve_i     (hr_carve[DL_PP_BASE+:DL_PP]),
+      .flight_valid_i (chg_valid_q),
+      .flight_i       (chg_q),
       .prior_valid_i  (chg_valid[DIR_UL]),
       .prior_charge_i (chg[DIR_UL]),
       .chg_valid_o    (chg_valid[DIR_DL]),
@@ -201,13 +221,13 @@ module lub_adm
       .lossless_drop_o(dir_lossless_drop[DIR_DL])
   );
 
-  // counter updates by budget
+  // counter updates by budget, a cycle after the decision
   logic [NUM_DIRS-1:0] inc_qmin;
   logic [NUM_DIRS-1:0] inc_shared;
   logic [NUM_DIRS-1:0] inc_resv;
   logic [NUM_DIRS-1:0] inc_headroom;
   logic [NUM_DIRS-1:0] inc_lossless;
-  logic [NUM_DIRS-1:0] inc_written;
+  logic [NUM_DIRS-1:0] inc_written_q;
   logic [NUM_DIRS-1:0][QUEUE_W-1:0] inc_queue;
   logic [NUM_DIRS-1:0][RGROUP_W-1:0] inc_group;
   logic [NUM_DIRS-1:0][POOL_W-1:0] inc_pool;
@@ -224,16 +244,15 @@ module lub_adm
 
   always_comb begin
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
-      inc_qmin[d] = chg_valid[d] && (chg[d].budget == BUDGET_QMIN);
-      inc_shared[d] = chg_valid[d] && (chg[d].budget == BUDGET_SHARED);
-      inc_resv[d] = chg_valid[d] && (chg[d].budget == BUDGET_RESV);
-      inc_headroom[d] = chg_valid[d] && (chg[d].budget == BUDGET_HEADROOM);
-      inc_lossless[d] = chg_valid[d] && chg[d].acct.lossless;
-      inc_written[d] = ev_valid_o[d] && !ev_o[d].abort;
-      inc_queue[d] = chg[d].acct.queue;
-      inc_group[d] = chg[d].acct.rgroup;
-      inc_pool[d] = chg[d].acct.pool;
-      inc_pp[d] = {chg[d].acct.in_port, chg[d].acct.cls};
+      inc_qmin[d] = chg_valid_q[d] && (chg_q[d].budget == BUDGET_QMIN);
+      inc_shared[d] = chg_valid_q[d] && (chg_q[d].budget == BUDGET_SHARED);
+      inc_resv[d] = chg_valid_q[d] && (chg_q[d].budget == BUDGET_RESV);
+      inc_headroom[d] = chg_valid_q[d] && (chg_q[d].budget == BUDGET_HEADROOM);
+      inc_lossless[d] = chg_valid_q[d] && chg_q[d].acct.lossless;
+      inc_queue[d] = chg_q[d].acct.queue;
+      inc_group[d] = chg_q[d].acct.rgroup;
+      inc_pool[d] = chg_q[d].acct.pool;
+      inc_pp[d] = {chg_q[d].acct.in_port, chg_q[d].acct.cls};
     end
     for (int r = 0; r < int'(NUM_REL); r++) begin
       dec_qmin[r] = rel_valid_q[r] && (rel_q[r].budget == BUDGET_QMIN);
@@ -257,7 +276,8 @@ module lub_adm
       .inc_idx_i  (inc_queue),
       .dec_valid_i(dec_qmin),
       .dec_idx_i  (dec_queue),
-      .count_o    (qmin_used)
+      .count_o    (qmin_used),
+      .base_o     (qmin_base)
   );
 
   lub_adm_count #(
@@ -269,7 +289,11 @@ module lub_adm
       .inc_idx_i  (inc_queue),
       .dec_valid_i(dec_shared),
       .dec_idx_i  (dec_queue),
-      .count_o    (shared_used)
+      /* verilator lint_off PINCONNECTEMPTY */
+      // admission reads only the base of the shared counts
+      .count_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .base_o     (shared_base)
   );
 
   lub_adm_count #(
@@ -277,11 +301,14 @@ module lub_adm
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .inc_valid_i(chg_valid),
+      .inc_valid_i(chg_valid_q),
       .inc_idx_i  (inc_queue),
       .dec_valid_i(rel_valid_q),
       .dec_idx_i  (dec_queue),
-      .count_o    (queue_cells_o)
+      .count_o    (queue_cells_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .base_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   lub_adm_count #(
@@ -293,7 +320,8 @@ module lub_adm
       .inc_idx_i  (inc_group),
       .dec_valid_i(dec_resv),
       .dec_idx_i  (dec_group),
-      .count_o    (resv_used)
+      .count_o    (resv_used),
+      .base_o     (resv_base)
   );
 
   lub_adm_count #(
@@ -305,7 +333,10 @@ module lub_adm
       .inc_idx_i  (inc_pool),
       .dec_valid_i(dec_shared),
       .dec_idx_i  (dec_pool),
-      .count_o    (pool_shared)
+      .count_o    (pool_shared),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .base_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   lub_adm_count #(
@@ -317,7 +348,10 @@ module lub_adm
       .inc_idx_i  (inc_pp),
       .dec_valid_i(dec_lossless),
       .dec_idx_i  (dec_pp),
-      .count_o    (pp_cells)
+      .count_o    (pp_cells),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .base_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   lub_adm_count #(
@@ -329,7 +363,8 @@ module lub_adm
       .inc_idx_i  (inc_pp),
       .dec_valid_i(dec_headroom),
       .dec_idx_i  (dec_pp),
-      .count_o    (pp_headroom)
+      .count_o    (pp_headroom),
+      .base_o     (hr_base)
   );
 
   lub_adm_count #(
@@ -341,21 +376,37 @@ module lub_adm
       .inc_idx_i  ('0),
       .dec_valid_i(dec_headroom),
       .dec_idx_i  ('0),
-      .count_o    (headroom_used_o)
+      .count_o    (headroom_used_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .base_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // written cells count with the write and leave with the release input, not its register,
   // so that the count follows the cells held in the buffer cycle for cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_written_q <= '0;
+    end else begin
+      for (int d = 0; d < int'(NUM_DIRS); d++) begin
+        inc_written_q[d] <= ev_valid_o[d] && !ev_o[d].abort;
+      end
+    end
+  end
+
   lub_adm_count #(
       .N(1)
   ) u_charged (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .inc_valid_i(inc_written),
+      .inc_valid_i(inc_written_q),
       .inc_idx_i  ('0),
       .dec_valid_i(rel_valid_i),
       .dec_idx_i  ('0),
-      .count_o    (charged_cells_o)
+      .count_o    (charged_cells_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .base_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // pool occupancy, a cycle after the budgets; minimums and reservations count in
@@ -428,7 +479,10 @@ module lub_adm
       .inc_idx_i  (used_inc_pool),
       .dec_valid_i(used_dec_q),
       .dec_idx_i  (used_dec_pool_q),
-      .count_o    (pool_used_o)
+      .count_o    (pool_used_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .base_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // partition

@@ -12,19 +12,22 @@ module lub_adm_count
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
-    // charges, decided late in the cycle
+    // charges decided in the cycle before, from registers
     input  logic     [NUM_INC-1:0]            inc_valid_i,
     input  logic     [NUM_INC-1:0][IDX_W-1:0] inc_idx_i,
     // releases
     input  logic     [NUM_DEC-1:0]            dec_valid_i,
     input  logic     [NUM_DEC-1:0][IDX_W-1:0] dec_idx_i,
-    output lub_cnt_t [      N-1:0]            count_o
+    // count with every charge decided before this cycle, and without those of the cycle before
+    output lub_cnt_t [      N-1:0]            count_o,
+    output lub_cnt_t [      N-1:0]            base_o
 );
 
   lub_cnt_t [N-1:0] count_q;
   lub_cnt_t [N-1:0] count_d;
+  lub_cnt_t [N-1:0] count;
   lub_cnt_t [N-1:0] released;
-  lub_cnt_t [N-1:0][NUM_INC:0] step;
+  lub_cnt_t [N-1:0][NUM_INC:1] step;
   logic [N-1:0][INC_W-1:0] inc_count;
   logic [N-1:0][DEC_W-1:0] dec_count;
 
@@ -42,14 +45,16 @@ module lub_adm_count
     end
   end
 
-  // releases and every possible increment first, so that the late charge only selects
+  // the charges of the cycle before only select among sums formed from the registers
   always_comb begin
     for (int i = 0; i < int'(N); i++) begin
       released[i] = count_q[i] - CNT_W'(dec_count[i]);
+      count[i]    = count_q[i];
       count_d[i]  = released[i];
-      for (int n = 0; n <= int'(NUM_INC); n++) begin
+      for (int n = 1; n <= int'(NUM_INC); n++) begin
         step[i][n] = released[i] + CNT_W'(n);
         if (inc_count[i] == INC_W'(n)) begin
+          count[i]   = count_q[i] + CNT_W'(n);
           count_d[i] = step[i][n];
         end
       end
@@ -64,11 +69,12 @@ module lub_adm_count
     end
   end
 
-  assign count_o = count_q;
+  assign count_o = count;
+  assign base_o  = count_q;
 
   for (genvar i = 0; i < N; i++) begin : g_check
     `LUB_ASSERT(ReleaseHasCharge, 32'(count_q[i]) + 32'(inc_count[i]) >= 32'(dec_count[i]))
-    `LUB_ASSERT(CountWithinBuffer, 32'(count_q[i]) <= NUM_CELLS)
+    `LUB_ASSERT(CountWithinBuffer, 32'(count[i]) <= NUM_CELLS)
   end
 
 endmodule

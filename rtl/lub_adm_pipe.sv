@@ -42,7 +42,8 @@ module lub_adm_pipe
     input  lub_mc_groups_t [            1:0]                mc_groups_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [         NQ-1:0][   POOL_W-1:0] queue_pool_i,
-    // budgets of the queues and port-priorities of this direction
+    // budgets of the queues and port-priorities of this direction, without the charges of the
+    // cycle before
     input  lub_cnt_t       [         NQ-1:0]                qmin_used_i,
     input  lub_cnt_t       [         NQ-1:0]                qmin_target_i,
     input  lub_cnt_t       [         NQ-1:0]                qmin_carve_i,
@@ -56,6 +57,9 @@ module lub_adm_pipe
     input  lub_cnt_t       [        NPP-1:0]                hr_used_i,
     input  lub_cnt_t       [        NPP-1:0]                hr_target_i,
     input  lub_cnt_t       [        NPP-1:0]                hr_carve_i,
+    // charges of both directions decided in the cycle before
+    input  logic           [   NUM_DIRS-1:0]                flight_valid_i,
+    input  lub_charge_t    [   NUM_DIRS-1:0]                flight_i,
     // charge decided earlier in the same cycle by the other direction
     input  logic                                            prior_valid_i,
     input  lub_charge_t                                     prior_charge_i,
@@ -260,11 +264,40 @@ module lub_adm_pipe
     end
   end
 
-  // budget checks on the registered counts
+  // charges of the cycle before that the counts do not hold yet; queues and port-priorities
+  // belong to one direction, groups and pools to both
   logic [IN_W+PRIO_W-1:0] d_pp;
   logic [RGROUP_W-1:0] d_group;
   logic [POOL_W-1:0] d_pool;
+  logic flight_qmin;
+  logic flight_shared;
+  logic flight_hr;
+  logic [1:0] flight_resv;
+
+  assign d_pp = {d_idx_q, d_acct_q.cls};
+  assign d_group = d_acct_q.rgroup;
+  assign d_pool = d_acct_q.pool;
+  assign flight_qmin = flight_valid_i[DIR] && (flight_i[DIR].budget == BUDGET_QMIN) &&
+      (flight_i[DIR].acct.queue == d_acct_q.queue);
+  assign flight_shared = flight_valid_i[DIR] && (flight_i[DIR].budget == BUDGET_SHARED) &&
+      (flight_i[DIR].acct.queue == d_acct_q.queue);
+  assign flight_hr = flight_valid_i[DIR] && (flight_i[DIR].budget == BUDGET_HEADROOM) &&
+      (flight_i[DIR].acct.in_port == d_acct_q.in_port) && (flight_i[DIR].acct.cls == d_acct_q.cls);
+
+  always_comb begin
+    flight_resv = '0;
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      flight_resv += 2'(flight_valid_i[d] && (flight_i[d].budget == BUDGET_RESV) &&
+          (flight_i[d].acct.rgroup == d_group));
+    end
+  end
+
+  // budget checks on the registered counts
+  lub_cnt_t qmin_used;
+  lub_cnt_t hr_used;
+  logic [CNT_W:0] resv_used;
   logic [CNT_W:0] resv_next;
+  logic [CNT_W:0] shared_next;
   logic [FREE_W-1:0] free;
   logic [FREE_W-1:0] free_less;
   logic [ALPHA_W-1:0] need_shift;
@@ -277,14 +310,15 @@ module lub_adm_pipe
   logic hr_room;
   lub_budget_e budget;
 
-  assign d_pp = {d_idx_q, d_acct_q.cls};
-  assign d_group = d_acct_q.rgroup;
-  assign d_pool = d_acct_q.pool;
-  assign resv_next = {1'b0, resv_used_i[d_group]} + 1'b1;
+  assign qmin_used = qmin_used_i[d_lq_q] + CNT_W'(flight_qmin);
+  assign hr_used = hr_used_i[d_pp] + CNT_W'(flight_hr);
+  assign resv_used = {1'b0, resv_used_i[d_group]} + (CNT_W + 1)'(flight_resv);
+  assign resv_next = resv_used + 1'b1;
   assign free = pool_free_i[d_pool];
   assign free_less = free - 1'b1;
   assign need_shift = (d_alpha_q >= ALPHA_W'(ALPHA_MAX)) ? '0 : ALPHA_W'(ALPHA_MAX) - d_alpha_q;
-  assign shared_need = NEED_W'({1'b0, shared_used_i[d_lq_q]} + 1'b1) << need_shift;
+  assign shared_next = {1'b0, shared_used_i[d_lq_q]} + (CNT_W + 1)'(flight_shared) + 1'b1;
+  assign shared_need = NEED_W'(shared_next) << need_shift;
 
   // the other direction's charge of this cycle is counted first
   assign prior_resv = prior_valid_i && (prior_charge_i.budget == BUDGET_RESV) &&
@@ -293,15 +327,15 @@ module lub_adm_pipe
       (prior_charge_i.acct.pool == d_pool);
 
   always_comb begin
-    qmin_room = qmin_ready_i[d_lq_q] && (qmin_used_i[d_lq_q] < qmin_target_i[d_lq_q]) &&
-        (qmin_used_i[d_lq_q] < qmin_carve_i[d_lq_q]);
+    qmin_room = qmin_ready_i[d_lq_q] && (qmin_used < qmin_target_i[d_lq_q]) &&
+        (qmin_used < qmin_carve_i[d_lq_q]);
 
     if (prior_resv) begin
       resv_room = (resv_next < {1'b0, resv_target_i[d_group]}) &&
           (resv_next < {1'b0, resv_carve_i[d_group]});
     end else begin
-      resv_room = (resv_used_i[d_group] < resv_target_i[d_group]) &&
-          (resv_used_i[d_group] < resv_carve_i[d_group]);
+      resv_room = (resv_used < {1'b0, resv_target_i[d_group]}) &&
+          (resv_used < {1'b0, resv_carve_i[d_group]});
     end
     resv_room = resv_room && resv_ready_i[d_group] && d_acct_q.lossless;
 
@@ -312,8 +346,7 @@ module lub_adm_pipe
     end
     shared_room = shared_room && !d_acct_q.lossless;
 
-    hr_room = d_acct_q.lossless && (hr_used_i[d_pp] < hr_target_i[d_pp]) &&
-        (hr_used_i[d_pp] < hr_carve_i[d_pp]);
+    hr_room = d_acct_q.lossless && (hr_used < hr_target_i[d_pp]) && (hr_used < hr_carve_i[d_pp]);
 
     if (qmin_room) begin
       budget = BUDGET_QMIN;
