@@ -142,7 +142,6 @@ module lub_qm_queues
   logic       [  LQ_W-1:0]              issue_queue;
   logic                                 issue_copy;
   lub_ptr_t                             issue_ptr;
-  logic                                 issue_last;
 
   // a queue asks with a known next frame or copy; the mark comparison that picks the list runs
   // beside the arbiters to keep it off their path, and a grant to a queue whose older list head
@@ -200,7 +199,6 @@ module lub_qm_queues
       && (copy_first[issue_queue] || unicast_first[issue_queue]);
   assign issue_copy = copy_first[issue_queue];
   assign issue_ptr = issue_copy ? copy_first_i[issue_queue] : next_q[issue_queue];
-  assign issue_last = (next_q[issue_queue] == tail_q[issue_queue]);
 
   assign rd_valid_o = issue;
   assign rd_ptr_o = issue_ptr;
@@ -209,15 +207,27 @@ module lub_qm_queues
 
   assign issue_gnt = urgent_any ? urgent_gnt : normal_gnt;
 
+  // per queue, the grant alone tells whether the queue issues and from which list, which keeps
+  // the index of the grant off the queue state
+  logic [NQ-1:0] issue_any;
+  logic [NQ-1:0] issue_unicast;
+
+  always_comb begin
+    for (int q = 0; q < int'(NQ); q++) begin
+      issue_any[q]     = issue_gnt[q] && (copy_first[q] || unicast_first[q]);
+      issue_unicast[q] = issue_gnt[q] && unicast_first[q];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q <= '0;
       pending_q  <= '0;
     end else begin
       for (int q = 0; q < int'(NQ); q++) begin
-        inflight_q[q] <= issue && issue_gnt[q] && !(flush_i && (flush_queue_i == LQ_W'(q)));
-        pending_q[q]  <= issue && issue_gnt[q] && !(flush_i && (flush_queue_i == LQ_W'(q)))
-            && !issue_copy && !issue_last;
+        inflight_q[q] <= issue_any[q] && !(flush_i && (flush_queue_i == LQ_W'(q)));
+        pending_q[q]  <= issue_unicast[q] && !(flush_i && (flush_queue_i == LQ_W'(q)))
+            && (next_q[q] != tail_q[q]);
       end
     end
   end
@@ -276,7 +286,7 @@ module lub_qm_queues
       pop       = pop_valid_i && (pop_queue_i == LQ_W'(q));
       flush     = flush_i && (flush_queue_i == LQ_W'(q));
       enq       = enq_valid_i && (enq_queue_i == LQ_W'(q));
-      issued    = issue && (issue_queue == LQ_W'(q)) && !issue_copy;
+      issued    = issue_unicast[q];
       none      = !listed[q];
       add       = inflight[q] || bypass[q] || copy_bypass_o[q];
       add_frame = copy_frame_i;
@@ -316,7 +326,7 @@ module lub_qm_queues
         known_d[q] = 1'b1;
         next_d[q]  = link_rd_i;
       end
-      if (enq && !bypass[q] && (none || (issued && issue_last))) begin
+      if (enq && !bypass[q] && (none || (issued && (next_q[q] == tail_q[q])))) begin
         known_d[q] = 1'b1;
         next_d[q]  = enq_frame_i.first;
       end
@@ -479,6 +489,8 @@ module lub_qm_queues
   `LUB_ASSERT(FlushNotWithEnqueue, !(flush_i && (enq_valid_i || (copy_enq != '0))))
   `LUB_ASSERT(LookBehindHead, (look_valid_q & ~head_valid_q) == '0)
   `LUB_ASSERT(IssueGrantMatchesQueue, issue |-> issue_gnt == (NQ'(1) << issue_queue))
+  `LUB_ASSERT(IssueOfGrant, issue_any == (issue ? issue_gnt : '0))
+  `LUB_ASSERT(UnicastIssueOfGrant, issue_unicast == ((issue && !issue_copy) ? issue_gnt : '0))
   `LUB_ASSERT(OneRefillInFlight, $onehot0(inflight_q))
   `LUB_ASSERT(PendingIsInFlight, (pending_q & ~inflight_q) == '0)
   `LUB_ASSERT(RefillIntoRoom,
