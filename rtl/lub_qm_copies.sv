@@ -326,7 +326,9 @@ module lub_qm_copies
         mem_wr_slot[p] = tail_q[q_rel];
         mem_wr_data[p] = add_head[q_rel];
       end
-      if (disc_append[p] && !disc_none[p] && !(disc_fetch[p] && disc_fetch_last[p])) begin
+      // the link is written also when the walker takes the last entry in this cycle, since that
+      // slot is then freed, which keeps the walker's fetch off the write
+      if (disc_append[p] && !disc_none[p]) begin
         mem_wr[p]      = 1'b1;
         mem_wr_slot[p] = disc_tail_q[p];
         mem_wr_data[p] = '{slot: splice_slot_i, first: splice_first_i, stamp: '0, inherit: 1'b0};
