@@ -65,8 +65,7 @@ module lub_csr_counters
       port_frame_inc_d[PORT_FRAME_KINDS*p+RX_DROPS] = '0;
       port_frame_inc_d[PORT_FRAME_KINDS*p+TX_FRAMES] = FRAME_INC_W'(txf_valid_i[p]);
       port_byte_inc_d[PORT_BYTE_KINDS*p+RX_BYTES] = rx_eof_i[p] ? BYTE_INC_W'(rx_len_i[p]) : '0;
-      port_byte_inc_d[PORT_BYTE_KINDS*p+TX_BYTES] =
-          txf_valid_i[p] ? BYTE_INC_W'(txf_len_i[p]) : '0;
+      port_byte_inc_d[PORT_BYTE_KINDS*p+TX_BYTES] = txf_valid_i[p] ? BYTE_INC_W'(txf_len_i[p]) : '0;
       for (int d = 0; d < int'(NUM_DIRS); d++) begin
         if (done_valid_i[d] && done_drop_i[d] && done_port_i[d] == lub_port_t'(p)) begin
           port_frame_inc_d[PORT_FRAME_KINDS*p+RX_DROPS] += FRAME_INC_W'(1);
