@@ -152,7 +152,7 @@ module lub_adm_carve
   assign group_idx = item_q[RGROUP_W-1:0];
   assign pool_idx  = item_q[POOL_W-1:0];
 
-  // the walk index is wider than the 80-entry arrays, so their reads are decoded
+  // the walk index reaches past the 80-entry arrays, so their reads are guarded
   logic [POOL_W-1:0] queue_pool_target;
   logic [POOL_W-1:0] queue_pool_carve;
   lub_cnt_t queue_target;
@@ -168,24 +168,20 @@ module lub_adm_carve
     queue_target = '0;
     queue_carve = '0;
     queue_used = '0;
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
-      if (item_q == ITEM_W'(q)) begin
-        queue_pool_target = qpool_target_q[q];
-        queue_pool_carve = qpool_carve_q[q];
-        queue_target = qmin_target_q[q];
-        queue_carve = qmin_carve_q[q];
-        queue_used = qmin_used_i[q];
-      end
+    if (32'(item_q) < NUM_QUEUES) begin
+      queue_pool_target = qpool_target_q[QUEUE_W'(item_q)];
+      queue_pool_carve = qpool_carve_q[QUEUE_W'(item_q)];
+      queue_target = qmin_target_q[QUEUE_W'(item_q)];
+      queue_carve = qmin_carve_q[QUEUE_W'(item_q)];
+      queue_used = qmin_used_i[QUEUE_W'(item_q)];
     end
     pp_target = '0;
     pp_carve  = '0;
     pp_used   = '0;
-    for (int p = 0; p < int'(NUM_PP); p++) begin
-      if (item_q == ITEM_W'(p)) begin
-        pp_target = hr_target_q[p];
-        pp_carve  = hr_carve_q[p];
-        pp_used   = hr_used_i[p];
-      end
+    if (32'(item_q) < NUM_PP) begin
+      pp_target = hr_target_q[PP_W'(item_q)];
+      pp_carve  = hr_carve_q[PP_W'(item_q)];
+      pp_used   = hr_used_i[PP_W'(item_q)];
     end
   end
 
