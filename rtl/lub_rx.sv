@@ -39,6 +39,7 @@ module lub_rx
   localparam int unsigned SLOTS = CELL_W / DATA_W;
   localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned KEEP_CNT_W = $clog2(KEEP_W + 1);
+  localparam int unsigned KEEP_LEVELS = $clog2(KEEP_W);
   localparam int unsigned LEN_W = FRAME_LEN_W + 1;
   localparam int unsigned ETYPE_PLAIN = 12;
   localparam int unsigned ETYPE_TAGGED = 16;
@@ -82,15 +83,25 @@ module lub_rx
   assign s_tready_o = init_done_i && (!out_valid_q || cell_ready_i);
   assign beat = s_tvalid_i && s_tready_o;
 
+  // byte count as a tree of pairwise sums, so that its depth grows with the log of the width
+  logic [KEEP_LEVELS:0][KEEP_W-1:0][KEEP_CNT_W-1:0] keep_sums;
+
   always_comb begin
-    keep_count = '0;
+    keep_sums = '0;
     for (int i = 0; i < int'(KEEP_W); i++) begin
-      keep_count = keep_count + KEEP_CNT_W'(s_tkeep_i[i]);
+      keep_sums[0][i] = KEEP_CNT_W'(s_tkeep_i[i]);
+    end
+    for (int l = 1; l <= int'(KEEP_LEVELS); l++) begin
+      for (int i = 0; i < int'(KEEP_W >> l); i++) begin
+        keep_sums[l][i] = keep_sums[l-1][2*i] + keep_sums[l-1][2*i+1];
+      end
     end
   end
 
-  // contiguous from byte 0, full on every beat but the last
-  assign keep_ok = (s_tkeep_i != '0) && ((s_tkeep_i & (s_tkeep_i + 1'b1)) == '0)
+  assign keep_count = keep_sums[KEEP_LEVELS][0];
+
+  // contiguous from byte 0, full on every beat but the last; no kept byte follows a gap
+  assign keep_ok = (s_tkeep_i != '0) && ((s_tkeep_i[KEEP_W-1:1] & ~s_tkeep_i[KEEP_W-2:0]) == '0)
                    && (s_tlast_i || (s_tkeep_i == '1));
   assign len_next = len_q + LEN_W'(keep_count);
   assign over_limit = (len_next > LEN_W'(MAX_FRAME_BYTES));
