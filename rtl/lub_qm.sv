@@ -398,7 +398,7 @@ module lub_qm
       .link_wr_valid_o   (park_link_wr),
       .link_wr_ptr_o     (park_link_ptr),
       .link_wr_next_o    (park_link_next),
-      .link_free_i       (link_free),
+      .link_free_next_i  ((outcome_d == OUTCOME_NONE) || (outcome_d == OUTCOME_DROP)),
       .append_valid_o    (append),
       .append_queue_o    (append_queue),
       .append_head_o     (append_head),

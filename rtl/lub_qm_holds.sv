@@ -32,8 +32,8 @@ module lub_qm_holds
     output logic                       link_wr_valid_o,
     output lub_ptr_t                   link_wr_ptr_o,
     output lub_ptr_t                   link_wr_next_o,
-    // side list appended to its new queue
-    input  logic                       link_free_i,
+    // side list appended to its new queue, in a cycle in which no outcome writes a frame link
+    input  logic                       link_free_next_i,
     output logic                       append_valid_o,
     output logic       [     LQ_W-1:0] append_queue_o,
     output lub_ptr_t                   append_head_o,
@@ -150,17 +150,43 @@ module lub_qm_holds
   assign link_wr_ptr_o   = side_tail_q[park_idx];
   assign link_wr_next_o  = park_ptr_i;
 
-  // one release per cycle in which no outcome writes a frame link
+  // one release per cycle in which no outcome writes a frame link, chosen a cycle ahead so that
+  // the enqueue of the side list starts from registers
+  logic [NUM_HOLDS-1:0] pending_d;
+  logic [   HOLD_W-1:0] append_idx_d;
+  logic                 append_q;
+  logic [   HOLD_W-1:0] append_idx_q;
+
   always_comb begin
-    append_idx = '0;
-    for (int h = int'(NUM_HOLDS) - 1; h >= 0; h--) begin
-      if (pending_q[h]) begin
-        append_idx = HOLD_W'(h);
+    pending_d = pending_q | hold_release_i;
+    if (append) begin
+      pending_d[append_idx] = 1'b0;
+    end
+  end
+
+  // lowest pending hold, each bit checked against all below it at once
+  always_comb begin
+    append_idx_d = '0;
+    for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+      if (pending_d[h] && ((pending_d & ((NUM_HOLDS'(1) << h) - 1'b1)) == '0)) begin
+        append_idx_d |= HOLD_W'(h);
       end
     end
   end
 
-  assign append          = link_free_i && (pending_q != '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      append_q     <= 1'b0;
+      append_idx_q <= '0;
+    end else begin
+      append_q     <= link_free_next_i && (pending_d != '0);
+      append_idx_q <= append_idx_d;
+    end
+  end
+
+  assign append          = append_q;
+  assign append_idx      = append_idx_q;
+
   assign append_valid_o  = append && side_used[append_idx];
   assign append_queue_o  = LQ_W'(new_queue_q[append_idx] - lub_queue_t'(QUEUE_BASE));
   assign append_head_o   = side_head_q[append_idx];
@@ -177,16 +203,11 @@ module lub_qm_holds
       released_q    <= '0;
     end else begin
       released_q <= released_d;
-      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
-        if (hold_release_i[h]) begin
-          pending_q[h] <= 1'b1;
-        end
-      end
+      pending_q  <= pending_d;
       if (park_frame) begin
         side_frames_q[park_idx] <= side_frames_q[park_idx] + lub_cnt_t'(1);
       end
       if (append) begin
-        pending_q[append_idx]     <= 1'b0;
         side_frames_q[append_idx] <= '0;
       end
     end
