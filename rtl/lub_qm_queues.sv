@@ -282,6 +282,8 @@ module lub_qm_queues
       logic add;
       lub_frame_t add_frame;
       logic [SLOT_W-1:0] add_slot;
+      lub_cnt_t enq_add;
+      lub_cnt_t copy_add;
 
       pop       = pop_valid_i && (pop_queue_i == LQ_W'(q));
       flush     = flush_i && (flush_queue_i == LQ_W'(q));
@@ -334,24 +336,18 @@ module lub_qm_queues
         taken_d[q] = taken_q[q] + STAMP_W'(1);
       end
 
-      // tail and counts
+      // tail and counts, each count one sum of all its terms
+      enq_add  = enq ? enq_frames_i : '0;
+      copy_add = copy_enq[q] ? copy_enq_frames_i[q] : '0;
       if (enq) begin
-        tail_d[q]      = enq_tail_i;
-        enq_count_d[q] = enq_count_q[q] + 16'(enq_frames_i);
-        frames_d[q]    = frames_q[q] + enq_frames_i;
-        unicast_d[q]   = unicast_q[q] + enq_frames_i;
-        listed_d[q]    = listed_q[q] + STAMP_W'(enq_frames_i);
+        tail_d[q] = enq_tail_i;
       end
-      if (copy_enq[q]) begin
-        enq_count_d[q] = enq_count_d[q] + 16'(copy_enq_frames_i[q]);
-        frames_d[q]    = frames_d[q] + copy_enq_frames_i[q];
-      end
-      frames_d[q] = frames_d[q] - lub_cnt_t'(pop);
+      enq_count_d[q] = enq_count_q[q] + 16'(enq_add) + 16'(copy_add);
+      frames_d[q] = frames_q[q] + enq_add + copy_add - lub_cnt_t'(pop);
+      unicast_d[q] = unicast_q[q] + enq_add - lub_cnt_t'(pop && !head_q[q].desc.mcast);
+      listed_d[q] = listed_q[q] + STAMP_W'(enq_add);
       if (pop) begin
         deq_count_d[q] = deq_count_q[q] + 16'd1;
-        if (!head_q[q].desc.mcast) begin
-          unicast_d[q] = unicast_d[q] - lub_cnt_t'(1);
-        end
       end
 
       // flush takes every frame present at the start of the cycle
