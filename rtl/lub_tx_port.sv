@@ -95,7 +95,7 @@ module lub_tx_port
   logic                            egress_full;
   logic                            beat;
   pend_t                           pend_q;
-  pend_t                           push_beats;
+  pend_t                           pend_base;
   pend_t                           ret_beats;
 
   // frame being read
@@ -233,14 +233,23 @@ module lub_tx_port
   end
 
   // beats still to send from selected and started frames
-  assign push_beats = push_i ? frame_beats(push_frame_i.desc.len) : '0;
-  assign ret_beats  = ret_grant_i ? frame_beats(ret_frame_o.desc.len) : '0;
+  assign ret_beats = ret_grant_i ? frame_beats(ret_frame_o.desc.len) : '0;
+  assign pend_base = pend_q - ret_beats - pend_t'(beat);
+
+  // a pushed frame is added in bytes to the count scaled to bytes, so that its rounding to beats
+  // and the sum form one adder behind the selection
+  logic [PEND_W+KEEP_IDX_W-1:0] pend_pushed;
+
+  assign pend_pushed = {pend_base, KEEP_IDX_W'(0)} + (PEND_W + KEEP_IDX_W)'(push_frame_i.desc.len)
+      + (PEND_W + KEEP_IDX_W)'(KEEP_W - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q <= '0;
+    end else if (push_i) begin
+      pend_q <= pend_t'(pend_pushed >> KEEP_IDX_W);
     end else begin
-      pend_q <= pend_q + push_beats - ret_beats - pend_t'(beat);
+      pend_q <= pend_base;
     end
   end
 
