@@ -104,7 +104,13 @@ module lub_rx
   assign keep_ok = (s_tkeep_i != '0) && ((s_tkeep_i[KEEP_W-1:1] & ~s_tkeep_i[KEEP_W-2:0]) == '0)
                    && (s_tlast_i || (s_tkeep_i == '1));
   assign len_next = len_q + LEN_W'(keep_count);
-  assign over_limit = (len_next > LEN_W'(MAX_FRAME_BYTES));
+
+  // the room left is formed from the register beside the byte count, so that the limit test
+  // waits for the count alone
+  logic [LEN_W-1:0] len_room;
+
+  assign len_room   = LEN_W'(MAX_FRAME_BYTES) - len_q;
+  assign over_limit = (len_q > LEN_W'(MAX_FRAME_BYTES)) || (LEN_W'(keep_count) > len_room);
 
   // cell assembly
   always_comb begin
