@@ -78,6 +78,8 @@ Unit notes
 * The queue manager keeps two frame registers per queue, the head and one look-ahead frame, refilled from the descriptor and frame-link memories one read per cycle per direction. One queue can be popped in two consecutive cycles and then every other cycle.
 * The scheduler takes each queue's frame count as well as its head, because the head register is briefly invalid after a pop while the look-ahead refills. Strict priority and deficit refills are decided on backlogged queues, so such a gap neither lets a lower strict queue ahead nor refills deficits early.
 * Multicast copies carry the number of unicast frames enqueued to their queue before them, instead of a per-direction sequence number on every element, which gives the same arrival order without a sequence memory for unicast frames and cannot wrap while a paused queue holds its head.
+* Admission decides each cell on counts that do not yet hold the charges decided in the cycle before, and adds those charges itself by comparing the queue, group and port-priority of the two registered charges with those of the cell. The counters take the registered charges one cycle after the decision, so the carve, XOFF and the status registers see the same counts as with an update in the decision cycle.
+* The queue manager decides whether a frame parks on a remap hold, and which released side list is appended next, one cycle ahead, against the hold state of the enqueue cycle. The enqueue of a frame or a side list therefore starts from registers.
 * The carve visits the queue minimums, reservations, headroom limits, pools and headroom region in turn, two cycles each, so a pass takes 362 cycles. A growth therefore waits up to a pass even when its pool has room, and up to two when its pool or the region must grow first, because those come last.
 * Remap holds park every frame of the held flow whose epoch is not older than the hold's, so a further commit cannot let the flow pass its parked frames. The epochs are compared in serial order on 16 bits, so the commit check refuses a commit while a hold 32,768 or more epochs old stands, rather than widening the epoch.
 * A flow hold matches a frame by its port and flow identifier whether or not the lookup hit, because after the removal of an entry the frames of the flow miss the table. Such a frame is parked only when it goes to the hold's new queue, since a later PCP change can move the fallback while the hold stands and the side list is appended to one queue. A frame that matches a flow hold is not parked on a PCP hold.
@@ -176,3 +178,75 @@ The bound for a lossless frame is 40 cycles from its last beat in to its first b
      - 36
 
 The remaining 4 cycles are margin.
+
+Synthesis
+---------
+
+Synthesis of the full-size default build at the slow corner (``make synth``) gave the worst setup path of each unit below, with ideal clocks and wires estimated by fan-out, before repair. A path belongs to the unit of its end point. The clock of 2,500 ps is missed on 2,329 end points, as listed under Known issues. The reports list failing end points only, so a unit without one has no path there and is given with a slack of 0 ps or more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 38 16
+
+   * - Unit
+     - Start point
+     - End point
+     - Slack (ps)
+   * - lub_rx (``g_du_rx``)
+     - ``du_s_tkeep_i[77]``
+     - ``g_du_rx[1].u_rx.flow_id_q[6]``
+     - -120.9
+   * - lub_rx (``g_ru_rx``)
+     - \-
+     - \-
+     - 0 or more
+   * - lub_merge
+     - \-
+     - \-
+     - 0 or more
+   * - lub_cls
+     - \-
+     - \-
+     - 0 or more
+   * - lub_adm
+     - ``u_adm.u_carve.carve_sum_q[31]``
+     - ``u_adm.u_pipe_dl.u_out.mem_q[0][1168]``
+     - -2.4
+   * - lub_alloc
+     - ``u_alloc.held_banks_q[6]``
+     - ``u_alloc.g_bank[2].u_bank.free_cells_q[10]``
+     - -105.9
+   * - lub_buf
+     - \-
+     - \-
+     - 0 or more
+   * - lub_qm (``u_qm_ul``)
+     - ``u_alloc.held_banks_q[6]``
+     - ``u_qm_ul.assembly_q[236]``
+     - -3.3
+   * - lub_qm (``u_qm_dl``)
+     - ``u_qm_dl.u_holds.append_idx_q[1]``
+     - ``u_qm_dl.u_queues.frames_q[389]``
+     - -210.5
+   * - lub_sched
+     - ``u_csr.u_cfg.queue_cfg_q[1129]``
+     - ``g_sched[2].u_sched.g_shaper.g_queue[1].u_bucket.tokens_q[32]``
+     - -215.3
+   * - lub_tx (``u_tx_ul``)
+     - \-
+     - \-
+     - 0 or more
+   * - lub_tx (``u_tx_dl``)
+     - ``u_recfg.epoch_q[0]``
+     - ``u_tx_dl.g_port[7].u_port.pend_q[15]``
+     - -28.2
+   * - lub_recfg
+     - \-
+     - \-
+     - 0 or more
+   * - lub_csr
+     - ``du_s_tkeep_i[77]``
+     - ``u_csr.u_counters.port_frame_inc_q[74]``
+     - -125.9
+
+The paths that remain run from the shaper rate of the queue configuration through the token-bucket sums, from the chosen side list of a released hold to the queue counts of the downlink queue manager, from the DU ingress tkeep through the byte count to the frame fields and the receive counters, and from the held-bank register of the allocator to its free counts.

@@ -322,8 +322,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Flushed multicast copies are counted only in cycles without a release, so under sustained full-rate reads a drain's cell return can be delayed.
      - The read-count memory has one read-modify-write port.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -421.8 ps at the slow corner over 7,052 failing endpoints, worst from the hold release to the queue counts of the downlink queue manager, then admission accounting, the queue byte counters and the shaper sums. The layout estimate of the synthesis tool meets the clock by 94.9 ps. The full design is not laid out.
-     - These paths are not yet pipelined. Two attempts were made, the second of which registered the pause inputs and the buffer bank ports.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -215.3 ps at the slow corner over 2,329 failing endpoints, worst in the queue shaper sums, then from the released side list to the downlink queue counts, the DU ingress byte count to the frame fields and receive counters, and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 45 ps. The full design is not laid out.
+     - These paths are not yet pipelined far enough. Two more rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to this figure.
    * - \-
      - The merge FIFOs, four cells of 1,124 bits (4,496 bits, ten copies), are registers although above the 4,096-bit line for RAMs.
      - They are flop FIFOs outside the RAM wrappers. The synthesis memory limit is set to 4,496 bits so that any other larger array stops synthesis.
