@@ -182,7 +182,7 @@ The remaining 4 cycles are margin.
 Synthesis
 ---------
 
-Synthesis of the full-size default build at the slow corner (``make synth``) gave the worst setup path of each unit below, with ideal clocks and wires estimated by fan-out, before repair. A path belongs to the unit of its end point. The clock of 2,500 ps is missed on 2,329 end points, as listed under Known issues. The reports list failing end points only, so a unit without one has no path there and is given with a slack of 0 ps or more.
+Synthesis of the full-size default build at the slow corner (``make synth``) gave the worst setup path of each unit below, with ideal clocks and wires estimated by fan-out, before repair. A path belongs to the unit of its end point. The clock of 2,500 ps is missed, as listed under Known issues in the Lubumbashi-TM verification plan. The reports list failing end points only, so a unit without one has no path there and is given with a slack of 0 ps or more.
 
 .. list-table::
    :header-rows: 1
