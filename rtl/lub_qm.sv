@@ -301,7 +301,6 @@ module lub_qm
 
   // remap holds, matched at the last cell
   logic       [NUM_HOLDS-1:0] hold_match;
-  logic       [NUM_HOLDS-1:0] out_match_q;
   logic                       park;
   logic                       link_free;
   logic                       holds_busy;
@@ -355,7 +354,6 @@ module lub_qm
       out_port_q        <= ev_i.hdr.port;
       out_dest_q        <= mcast_end ? assembly_next.acct.queue : ev_i.res.dest.dest;
       out_dest_valid_q  <= mcast_end || (ev_i.res.dest.kind == DEST_UNICAST);
-      out_match_q       <= hold_match;
       out_members_q     <= linked;
       out_headroom_q    <= ev_i.copy_headroom & linked;
       out_cls_q         <= ev_i.res.dest.cls;
@@ -395,16 +393,16 @@ module lub_qm
       .match_dest_i      (ev_i.res.dest),
       .match_epoch_i     (ev_i.hdr.epoch),
       .match_o           (hold_match),
-      .park_check_i      ((outcome_q == OUTCOME_ENQUEUE) || (outcome_q == OUTCOME_COPY)),
+      .park_check_i      ((outcome_d == OUTCOME_ENQUEUE) || (outcome_d == OUTCOME_COPY)),
+      .park_match_i      (hold_match),
       .park_copy_i       (outcome_q == OUTCOME_COPY),
-      .park_match_i      (out_match_q),
       .park_ptr_i        (out_frame_q.first),
       .park_o            (park),
       .park_idx_o        (park_idx),
       .link_wr_valid_o   (park_link_wr),
       .link_wr_ptr_o     (park_link_ptr),
       .link_wr_next_o    (park_link_next),
-      .link_free_i       (link_free),
+      .link_free_next_i  ((outcome_d == OUTCOME_NONE) || (outcome_d == OUTCOME_DROP)),
       .append_valid_o    (append),
       .append_queue_o    (append_queue),
       .append_head_o     (append_head),

@@ -24,18 +24,18 @@ module lub_qm_holds
     /* verilator lint_on UNUSEDSIGNAL */
     input  lub_epoch_t                 match_epoch_i,
     output logic       [NUM_HOLDS-1:0] match_o,
-    // parking in the enqueue cycle
+    // parking in the enqueue cycle, decided in the cycle before
     input  logic                       park_check_i,
-    input  logic                       park_copy_i,
     input  logic       [NUM_HOLDS-1:0] park_match_i,
+    input  logic                       park_copy_i,
     input  lub_ptr_t                   park_ptr_i,
     output logic                       park_o,
     output logic       [   HOLD_W-1:0] park_idx_o,
     output logic                       link_wr_valid_o,
     output lub_ptr_t                   link_wr_ptr_o,
     output lub_ptr_t                   link_wr_next_o,
-    // side list appended to its new queue
-    input  logic                       link_free_i,
+    // side list appended to its new queue, in a cycle in which no outcome writes a frame link
+    input  logic                       link_free_next_i,
     output logic                       append_valid_o,
     output logic       [     LQ_W-1:0] append_queue_o,
     output lub_ptr_t                   append_head_o,
@@ -99,21 +99,55 @@ module lub_qm_holds
   // the order of a flow that misses the table follows its flow hold, not that of its PCP
   assign match_o = (flow_match != '0) ? flow_match : pcp_match;
 
-  // park on the lowest matching hold not yet released
-  logic [NUM_HOLDS-1:0] park_hit;
-  logic [   HOLD_W-1:0] park_idx;
-
-  assign park_hit = park_match_i & ~released_q;
-  assign park_o   = park_check_i && (park_hit != '0);
+  // release state of the next cycle
+  logic [NUM_HOLDS-1:0] released_d;
+  logic [   HOLD_W-1:0] append_idx;
+  logic                 append;
 
   always_comb begin
-    park_idx = '0;
+    released_d = released_q;
+    for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+      if (!hold_valid[h]) begin
+        released_d[h] = 1'b0;
+      end
+    end
+    if (append) begin
+      released_d[append_idx] = 1'b1;
+    end
+  end
+
+  // park on the lowest matching hold not yet released, decided a cycle ahead against the
+  // release state of the enqueue cycle so that the enqueue starts from a register
+  logic [NUM_HOLDS-1:0] park_hit;
+  logic [   HOLD_W-1:0] park_idx_d;
+  logic                 park_q;
+  logic [   HOLD_W-1:0] park_idx_q;
+
+  assign park_hit = park_match_i & ~released_d;
+
+  always_comb begin
+    park_idx_d = '0;
     for (int h = int'(NUM_HOLDS) - 1; h >= 0; h--) begin
       if (park_hit[h]) begin
-        park_idx = HOLD_W'(h);
+        park_idx_d = HOLD_W'(h);
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_q     <= 1'b0;
+      park_idx_q <= '0;
+    end else begin
+      park_q     <= park_check_i && (park_hit != '0);
+      park_idx_q <= park_idx_d;
+    end
+  end
+
+  logic [HOLD_W-1:0] park_idx;
+
+  assign park_o   = park_q;
+  assign park_idx = park_idx_q;
 
   // a parked copy waits on the copy side lists, not on this one
   logic park_frame;
@@ -124,20 +158,43 @@ module lub_qm_holds
   assign link_wr_ptr_o   = side_tail_q[park_idx];
   assign link_wr_next_o  = park_ptr_i;
 
-  // one release per cycle in which no outcome writes a frame link
-  logic [HOLD_W-1:0] append_idx;
-  logic              append;
+  // one release per cycle in which no outcome writes a frame link, chosen a cycle ahead so that
+  // the enqueue of the side list starts from registers
+  logic [NUM_HOLDS-1:0] pending_d;
+  logic [   HOLD_W-1:0] append_idx_d;
+  logic                 append_q;
+  logic [   HOLD_W-1:0] append_idx_q;
 
   always_comb begin
-    append_idx = '0;
-    for (int h = int'(NUM_HOLDS) - 1; h >= 0; h--) begin
-      if (pending_q[h]) begin
-        append_idx = HOLD_W'(h);
+    pending_d = pending_q | hold_release_i;
+    if (append) begin
+      pending_d[append_idx] = 1'b0;
+    end
+  end
+
+  // lowest pending hold, each bit checked against all below it at once
+  always_comb begin
+    append_idx_d = '0;
+    for (int h = 0; h < int'(NUM_HOLDS); h++) begin
+      if (pending_d[h] && ((pending_d & ((NUM_HOLDS'(1) << h) - 1'b1)) == '0)) begin
+        append_idx_d |= HOLD_W'(h);
       end
     end
   end
 
-  assign append          = link_free_i && (pending_q != '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      append_q     <= 1'b0;
+      append_idx_q <= '0;
+    end else begin
+      append_q     <= link_free_next_i && (pending_d != '0);
+      append_idx_q <= append_idx_d;
+    end
+  end
+
+  assign append          = append_q;
+  assign append_idx      = append_idx_q;
+
   assign append_valid_o  = append && side_used[append_idx];
   assign append_queue_o  = LQ_W'(new_queue_q[append_idx] - lub_queue_t'(QUEUE_BASE));
   assign append_head_o   = side_head_q[append_idx];
@@ -153,20 +210,12 @@ module lub_qm_holds
       pending_q     <= '0;
       released_q    <= '0;
     end else begin
-      for (int h = 0; h < int'(NUM_HOLDS); h++) begin
-        if (hold_release_i[h]) begin
-          pending_q[h] <= 1'b1;
-        end
-        if (!hold_valid[h]) begin
-          released_q[h] <= 1'b0;
-        end
-      end
+      released_q <= released_d;
+      pending_q  <= pending_d;
       if (park_frame) begin
         side_frames_q[park_idx] <= side_frames_q[park_idx] + lub_cnt_t'(1);
       end
       if (append) begin
-        pending_q[append_idx]     <= 1'b0;
-        released_q[append_idx]    <= 1'b1;
         side_frames_q[append_idx] <= '0;
       end
     end
