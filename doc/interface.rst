@@ -255,7 +255,7 @@ Flow control
 
 Each lossless ingress port-priority keeps its occupancy (lossless cells charged and not yet returned). Its cell state is set when the occupancy reaches the XOFF threshold of PP_THRESH or when any of its cells is charged to headroom. It is cleared when the occupancy is below the XON threshold and its headroom charge is zero. Between the two it keeps its value.
 
-A port-priority of a DU port also has a copy state for its multicast copies. The copy state is set when one of its copies is charged to the copy headroom of a member port (see Multicast). It is cleared when none of its copies is held in copy headroom on any port and its lossless copies held on all ports (PP_COPIES) are below the XON threshold of PP_THRESH, read as a number of copies. Between the two it keeps its value. The copy state of an RU port-priority is always clear.
+A port-priority of a DU port also has a copy state for its multicast copies. The copy state is set when its lossless copies held on all RU ports (PP_COPIES) reach the XOFF threshold of PP_THRESH, read as a number of copies, or when one of its copies is charged to the copy headroom of a member port (see Multicast). It is cleared when none of its copies is held in copy headroom on any port and its lossless copies held on all ports (PP_COPIES) are below the XON threshold of PP_THRESH, read as a number of copies. Between the two it keeps its value. The copy state of an RU port-priority is always clear.
 
 The XOFF output bit of a port-priority is high while its cell state or its copy state is set. XOFF follows a charge about two cycles after the cell or copy is decided. XOFF can change in the middle of a frame. The link partner finishes the frame it is sending, and the headroom absorbs it. A disabled port holds its XOFF outputs low.
 
@@ -307,7 +307,7 @@ Copy budgets
 
 Each RU port has 1,024 copy descriptors and admits copies against budgets counted in copies. The budgets of port p are the copy reservation COPY_RESV[p] and the copy headroom COPY_HEADROOM[p], which take lossless copies, and the lossy copy threshold COPY_LOSSY[p]. They are plain registers and take effect at once. A value below the copies already held refuses new copies until the count falls below it, and removes no copy.
 
-The copies of a frame are decided at its first cell, one member at a time and independently of each other, against the counts of that member port. A copy is lossless when the frame's class is lossless at its first cell.
+The copies of a frame are decided at its first cell, one member at a time and independently of each other, against the counts of that member port. A copy is lossless when the frame's class is lossless at its first cell. The unused copy headroom U of a port is COPY_HEADROOM less the port's copies charged to copy headroom, or zero when that is negative. A copy is charged outside copy headroom only while the port's held copies plus U are fewer than 1,024, so that the descriptors left free cover the copy headroom not yet taken.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +320,7 @@ The copies of a frame are decided at its first cell, one member at a time and in
      - refused when the port already holds 1,024 copies
    * - 2
      - lossless
-     - charged to the copy reservation when the port's copies charged to it are fewer than COPY_RESV
+     - charged to the copy reservation when the port's copies charged to it are fewer than COPY_RESV and its held copies plus U are fewer than 1,024
    * - 3
      - lossless
      - charged to the copy headroom when the port's copies charged to it are fewer than COPY_HEADROOM
@@ -329,13 +329,15 @@ The copies of a frame are decided at its first cell, one member at a time and in
      - refused
    * - 5
      - lossy
-     - charged to the lossy copies when the port's lossy copies are fewer than COPY_LOSSY, and refused otherwise
+     - charged to the lossy copies when the port's lossy copies are fewer than COPY_LOSSY and its held copies plus U are fewer than 1,024, and refused otherwise
 
 A refused copy adds one to COPY_DROPS of its port, and a refused lossless copy sets IRQ_STATUS.LOSSLESS_DROP. The frame goes on to the members whose copies were accepted. When no copy is accepted, the frame is dropped at its first cell, counted in RX_DROPS, and names no queue. The copies are decided before the first cell is charged. When that cell finds no cell budget, the frame is dropped and its accepted copies are not taken. No copy is decided for a frame that is dropped at classification, or for a bad frame that ends in its first cell.
 
 A copy holds its budget from its first cell until it is taken from its queue for sending (selected, whether it is then sent or returned unsent), until it is flushed, or until its frame is dropped after its first cell. A copy's descriptor is free by then, so the copies held by a port never exceed its 1,024 descriptors. A return reaches admission a few cycles after the event, and a model must accept a copy decided against the counts of any of the last few cycles, as for cells.
 
-Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the headroom are always available to lossless copies. No error is reported when the sum is larger. Then the rule of order 1 can refuse a lossless copy within its reservation or headroom, because lossy copies hold the descriptors. The reset values (1,024, 0 and 1,024) are such a case, under which lossless and lossy copies share the 1,024 descriptors of a port as they arrive and no copy reaches copy headroom.
+A lossless copy is therefore refused only when the port's copy headroom is full or the port holds 1,024 copies. The second case with copy headroom unused arises only after COPY_HEADROOM is raised while fewer descriptors than the increase are free. Otherwise, before a port refuses a lossless copy, the copies that fill its copy headroom have set the copy state of their port-priorities.
+
+Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the copy headroom are always available to lossless copies. Within such budgets the condition on U never refuses a copy that its budget has room for. No error is reported when the sum is larger, and this is the case for a while when budgets are rewritten one register at a time. Lossy copies then hold descriptors that the reservation counts on, and the lossless copies that the free descriptors cannot take beside U go to copy headroom. For example, port 0 has COPY_RESV 100, COPY_HEADROOM 100 and COPY_LOSSY 824, and holds 824 lossy and 50 lossless copies when software writes COPY_LOSSY 324 and then COPY_RESV 600. Of the next lossless copies, 50 are charged to the reservation, the next 100 to copy headroom, which raises XOFF, and the rest are refused until copies are returned. The reset values are 512, 256 and 256.
 
 COPY_USED and COPY_LOSSY_USED show the copies held by each port, and PP_COPIES the lossless copies of each DU port-priority.
 
@@ -362,7 +364,7 @@ Wait, for example ``wait 7``:
 
 #. Read APPLIED_EPOCH until it is 7 or later in serial-number order on 16 bits. Instead of polling, software can enable IRQ_STATUS.COMMIT_APPLIED and wait for the interrupt.
 
-To drain a radio port p, software writes PORT_ENABLE with bit p clear, commits with bit p in the mask, waits, and then reads zero in QUEUE_DEPTH and QUEUE_FRAMES of the port's queues, zero in COPY_USED[p] and 16,384 in FREE_CELLS when no other traffic is present.
+To drain a radio port p, software writes PORT_ENABLE with bit p clear, commits with bit p in the mask, waits, and then reads zero in QUEUE_DEPTH and QUEUE_FRAMES of the port's queues and zero in COPY_USED[p]. FREE_CELLS reads 16,384 when no other traffic is present and no other port holds copies of the multicast frames that the port held.
 
 Staging
 ~~~~~~~
@@ -422,7 +424,7 @@ Commit timing
      - every frame of the old epoch on every port has been enqueued or dropped, and the staging log has been copied into the old bank
      - Staging is open again.
    * - application
-     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty with its cells returned
+     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty and the walker has taken every frame and copy flushed from them (see Enables and flushes)
      - APPLIED_EPOCH takes the commit's epoch and IRQ_STATUS.COMMIT_APPLIED is set. COMMIT_STATUS.BUSY clears once completion and application have both happened.
 
 Each named port crosses within 1,300 cycles of acceptance when the frames in progress arrive and leave at line rate. The return of cells after a flush runs at about one cell per cycle and is not part of the crossing.
@@ -441,7 +443,9 @@ A hold compares frame epochs with its own in serial order on 16 bits, which hold
 Enables and flushes
 ~~~~~~~~~~~~~~~~~~~
 
-A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. A flushed copy returns its copy budget, and its frame's cells are returned once every other copy has read them or been flushed. The walker counts each cell of a flushed copy through a port of the read counts of its own, so the reads of other ports never delay that count, and a cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain's flushed copies are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port). After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero, and with no other traffic FREE_CELLS reads 16,384.
+A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. The walker takes each flushed frame and copy in turn. A flushed copy returns its copy budget when the walker takes it, and the walker then counts each of its cells through a port of the read counts of its own, so the reads of other ports never delay that count. A cell is returned when its last copy has been read or flushed, so a cell that a copy on another member port still holds stays stored, and counted in MC_CELLS, until that copy is sent or flushed. A cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain whose last copy is flushed are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port).
+
+The application of a commit that disables a port or queue waits until the flushed queues are empty and the walker has taken every flushed frame and copy and counted every cell of them. It does not wait for cells that copies on other ports still hold. For example, 16 frames of 10 cells each have copies queued on RU ports 0 and 1, port 1 is paused, and port 0 is drained. The commit is applied once the 16 copies of port 0 are flushed and their 160 cells counted, and the 160 cells stay stored until port 1 sends its copies or is drained in turn. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero. With no other traffic, and no copy of the flushed frames left on another port, FREE_CELLS reads 16,384.
 
 Partition changes
 ~~~~~~~~~~~~~~~~~

@@ -266,17 +266,17 @@ RU port p (0 to 7) has a block of 32 bytes at 0x0400 + 0x20 p. The copy budgets 
    * - 0x00
      - COPY_RESV
      - RW
-     - 1024
+     - 512
      - [10:0] copy reservation of the port's lossless copies, in copies.
    * - 0x04
      - COPY_HEADROOM
      - RW
-     - 0
+     - 256
      - [10:0] copy headroom of the port's lossless copies, in copies. A lossless copy charged to it sets the copy state of its ingress port-priority.
    * - 0x08
      - COPY_LOSSY
      - RW
-     - 1024
+     - 256
      - [10:0] lossy copy threshold, in copies.
    * - 0x0C
      - COPY_USED
@@ -457,7 +457,7 @@ Ingress port-priority i = 8 p + c (port p, class c) has a block of 16 bytes at 0
      - PP_THRESH
      - RW
      - 0x0100_0200
-     - [14:0] XOFF threshold, [30:16] XON threshold, in cells.
+     - [14:0] XOFF threshold, [30:16] XON threshold, in cells for the cell state and in copies for the copy state.
    * - 0x8
      - PP_CELLS
      - RO
