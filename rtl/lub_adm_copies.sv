@@ -87,14 +87,26 @@ module lub_adm_copies
     end
   end
 
-  // every budget also needs a free descriptor
+  // a headroom copy needs a free descriptor, and any other copy must also leave one free for
+  // each unused copy of headroom
+  localparam int unsigned SPARE_W = COPY_W + 1;
+
   always_comb begin
     for (int p = 0; p < int'(NUM_RU); p++) begin
+      copies_t unused;
+      logic [SPARE_W-1:0] needed;
       logic free;
+      logic spare;
+      unused = '0;
+      if (copy_cfg_i[p].headroom > headroom_q[p]) begin
+        unused = copy_cfg_i[p].headroom - headroom_q[p];
+      end
+      needed = SPARE_W'(used_q[p]) + SPARE_W'(unused);
       free = used_q[p] < copies_t'(COPY_DESCS);
-      room_o.resv[p] = free && (resv_q[p] < copy_cfg_i[p].resv);
+      spare = needed < SPARE_W'(COPY_DESCS);
+      room_o.resv[p] = spare && (resv_q[p] < copy_cfg_i[p].resv);
       room_o.headroom[p] = free && (headroom_q[p] < copy_cfg_i[p].headroom);
-      room_o.lossy[p] = free && (lossy_q[p] < copy_cfg_i[p].lossy);
+      room_o.lossy[p] = spare && (lossy_q[p] < copy_cfg_i[p].lossy);
     end
   end
 
@@ -162,7 +174,7 @@ module lub_adm_copies
           logic clear;
           int unsigned i;
           i = d * NUM_PRIOS + c;
-          raise = pp_headroom_q[i] != '0;
+          raise = (pp_headroom_q[i] != '0) || (32'(pp_copies_q[i]) >= 32'(pp_cfg_i[i].xoff));
           clear = (pp_headroom_q[i] == '0) && (32'(pp_copies_q[i]) < 32'(pp_cfg_i[i].xon));
           xoff_q[d][c] <= port_on_i[d] && (xoff_q[d][c] ? !clear : raise);
         end

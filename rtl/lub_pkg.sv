@@ -378,6 +378,9 @@ package lub_pkg;
   localparam int unsigned BURST_RESET = 16384;
   localparam int unsigned XOFF_RESET = 512;
   localparam int unsigned XON_RESET = 256;
+  localparam int unsigned COPY_RESV_RESET = 512;
+  localparam int unsigned COPY_HEADROOM_RESET = 256;
+  localparam int unsigned COPY_LOSSY_RESET = 256;
 
   function automatic lub_port_cfg_t port_cfg_reset();
     lub_port_cfg_t cfg;
@@ -399,9 +402,9 @@ package lub_pkg;
 
   function automatic lub_copy_cfg_t copy_cfg_reset();
     lub_copy_cfg_t cfg;
-    cfg.resv = COPY_W'(COPY_DESCS);
-    cfg.headroom = '0;
-    cfg.lossy = COPY_W'(COPY_DESCS);
+    cfg.resv = COPY_W'(COPY_RESV_RESET);
+    cfg.headroom = COPY_W'(COPY_HEADROOM_RESET);
+    cfg.lossy = COPY_W'(COPY_LOSSY_RESET);
     return cfg;
   endfunction
 

@@ -98,6 +98,7 @@ package adm_tb_pkg;
     int pp_copy_headroom[NUM_PP];
     int copy_refused[NUM_RU];
     int copy_refusal_events;
+    int refused_without_xoff;
 
     // frame state per ingress port
     lub_acct_t frame_acct[NUM_PORTS];
@@ -119,9 +120,9 @@ package adm_tb_pkg;
       part = partition_reset();
       load(part);
       for (int p = 0; p < int'(NUM_RU); p++) begin
-        copy_resv[p] = int'(COPY_DESCS);
-        copy_headroom[p] = 0;
-        copy_lossy[p] = int'(COPY_DESCS);
+        copy_resv[p] = int'(COPY_RESV_RESET);
+        copy_headroom[p] = int'(COPY_HEADROOM_RESET);
+        copy_lossy[p] = int'(COPY_LOSSY_RESET);
       end
     endfunction
 
@@ -129,20 +130,27 @@ package adm_tb_pkg;
       return copy_resv_used[p] + copy_headroom_used[p] + copy_lossy_used[p];
     endfunction
 
+    // copy headroom not yet taken, which the other copies leave free
+    function int copy_headroom_unused(int p);
+      return (copy_headroom[p] > copy_headroom_used[p]) ? copy_headroom[p] - copy_headroom_used[p] : 0;
+    endfunction
+
     // copy decisions of one member, in the order of the specification
     function void decide_copy(int p, bit lossless, output bit accept, output bit headroom);
+      bit spare;
       accept   = 0;
       headroom = 0;
       if (copies_used(p) >= int'(COPY_DESCS)) return;
+      spare = copies_used(p) + copy_headroom_unused(p) < int'(COPY_DESCS);
       if (lossless) begin
-        if (copy_resv_used[p] < copy_resv[p]) begin
+        if (spare && copy_resv_used[p] < copy_resv[p]) begin
           accept = 1;
         end else if (copy_headroom_used[p] < copy_headroom[p]) begin
           accept   = 1;
           headroom = 1;
         end
       end else begin
-        accept = copy_lossy_used[p] < copy_lossy[p];
+        accept = spare && copy_lossy_used[p] < copy_lossy[p];
       end
     endfunction
 
@@ -321,7 +329,7 @@ package adm_tb_pkg;
         end else begin
           cell_xoff[pp] = raise;
         end
-        raise = pp_copy_headroom[pp] > 0;
+        raise = (pp_copy_headroom[pp] > 0) || (pp_copies[pp] >= xoff_level[pp]);
         clear = (pp_copy_headroom[pp] == 0) && (pp_copies[pp] < xon_level[pp]);
         if (!port_enable[epoch_bank][port]) begin
           copy_xoff[pp] = 0;
@@ -428,6 +436,10 @@ package adm_tb_pkg;
             refused[p] = !accept;
             if (!accept) begin
               copy_refused[p]++;
+              if (frame_acct[port].lossless &&
+                  !copy_xoff[int'(frame_acct[port].in_port) * NUM_PRIOS + int'(frame_acct[port].cls)]) begin
+                refused_without_xoff++;
+              end
             end
           end
         end

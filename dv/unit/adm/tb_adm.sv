@@ -383,6 +383,10 @@ module tb_adm;
     env.check_status("copies returned");
 
     // a port never holds more than its descriptors
+    env.model.copy_headroom[6] = 0;
+    env.model.copy_lossy[6] = int'(COPY_DESCS);
+    env.configure();
+    env.steps(2);
     env.always_ready = 1;
     env.idle_percent = 0;
     repeat (COPY_DESCS + 6) env.add(8, 1, env.dest(DEST_MCAST, 5, 0));
@@ -395,6 +399,173 @@ module tb_adm;
     env.idle_percent = 20;
     env.release_all();
     env.check_status("copy budgets end");
+    env.model.copy_headroom[6] = int'(COPY_HEADROOM_RESET);
+    env.model.copy_lossy[6] = int'(COPY_LOSSY_RESET);
+    env.configure();
+    env.steps(2);
+  endtask
+
+  // room for about a thousand lossless cells of port-priorities 71 and 79 in group 1
+  function automatic lub_partition_t copy_partition();
+    lub_partition_t part;
+    part = base_partition();
+    part.resv[1] = CNT_W'(1100);
+    return part;
+  endfunction
+
+  // the copy reservation raised while lossy copies hold the descriptors: the lossless copies
+  // that the free descriptors cannot take beside the unused copy headroom go to copy headroom,
+  // and XOFF is raised before the first refusal
+  task automatic copy_resv_raise();
+    lub_dest_t lossless_dest;
+    int refused_before;
+    int without_xoff_before;
+    env.load(copy_partition());
+    env.wait_carved("copy reservation partition");
+    env.model.copy_resv[6] = 100;
+    env.model.copy_headroom[6] = 100;
+    env.model.copy_lossy[6] = 824;
+    env.model.xoff_level[79] = 1000;
+    env.model.xon_level[79] = 3;
+    env.configure();
+    env.steps(2);
+    env.always_ready = 1;
+    env.idle_percent = 0;
+
+    // lossy flood to the threshold, and 50 lossless copies in the reservation
+    lossless_dest = env.dest(DEST_MCAST, 5, 7, 1);
+    refused_before = env.model.copy_refused[6];
+    repeat (830) env.add(8, 1, env.dest(DEST_MCAST, 5, 0));
+    env.settle("lossy flood");
+    repeat (50) env.add(9, 1, lossless_dest);
+    env.settle("reservation in use");
+    env.check_status("reservation in use");
+    if (env.model.copy_lossy_used[6] != 824 || env.model.copy_resv_used[6] != 50 ||
+        env.model.copy_refused[6] != refused_before + 6) begin
+      env.fail("reservation in use: budgets not reached as planned");
+    end
+
+    // lossy threshold lowered, then the reservation raised, with no copy returned
+    env.model.copy_lossy[6] = 324;
+    env.configure();
+    env.steps(2);
+    env.model.copy_resv[6] = 600;
+    env.configure();
+    env.steps(2);
+    refused_before = env.model.copy_refused[6];
+    without_xoff_before = env.model.refused_without_xoff;
+    repeat (160) env.add(9, 1, lossless_dest);
+    env.settle("reservation raised");
+    env.check_status("reservation raised");
+    if (env.model.copy_resv_used[6] != 100 || env.model.copy_headroom_used[6] != 100 ||
+        env.model.copies_used(6) != int'(COPY_DESCS) ||
+        env.model.copy_refused[6] != refused_before + 10 || !env.model.copy_xoff[79]) begin
+      env.fail($sformatf(
+               "reservation raised: %0d copies in the reservation, %0d in headroom, %0d refused",
+               env.model.copy_resv_used[6],
+               env.model.copy_headroom_used[6],
+               env.model.copy_refused[6] - refused_before
+               ));
+    end
+    if (env.model.refused_without_xoff != without_xoff_before) begin
+      env.fail("reservation raised: a lossless copy was refused before XOFF");
+    end
+
+    env.always_ready = 0;
+    env.idle_percent = 20;
+    env.release_all();
+    env.check_status("reservation raised end");
+    env.model.copy_resv[6] = int'(COPY_RESV_RESET);
+    env.model.copy_headroom[6] = int'(COPY_HEADROOM_RESET);
+    env.model.copy_lossy[6] = int'(COPY_LOSSY_RESET);
+    env.configure();
+    env.steps(2);
+  endtask
+
+  // reset copy budgets and thresholds: the copy state follows the XOFF threshold of the copies,
+  // and copies from both DU ports onto one port reach copy headroom and XOFF before a refusal
+  task automatic copy_reset_budgets();
+    lub_dest_t pair_dest;
+    int refused_before;
+    int without_xoff_before;
+    for (int b = 0; b < 2; b++) begin
+      env.model.mc_groups[b][7] = 8'b0011_0000;
+      env.model.mc_groups[b][8] = 8'b0001_0000;
+    end
+    env.model.xoff_level[71] = int'(XOFF_RESET);
+    env.model.xon_level[71] = int'(XON_RESET);
+    env.model.xoff_level[79] = int'(XOFF_RESET);
+    env.model.xon_level[79] = int'(XON_RESET);
+    env.configure();
+    env.steps(2);
+    env.load(copy_partition());
+    env.wait_carved("reset budgets partition");
+    env.always_ready = 1;
+    env.idle_percent = 0;
+
+    // two copies a frame on ports 4 and 5, all in their reservations, up to the threshold
+    pair_dest = env.dest(DEST_MCAST, 7, 7, 1);
+    repeat (255) env.add(9, 1, pair_dest);
+    env.settle("copies below threshold");
+    env.check_status("copies below threshold");
+    if (env.model.copy_xoff[79]) begin
+      env.fail("copies below threshold: copy state set");
+    end
+    env.add(9, 1, pair_dest);
+    env.settle("copies at threshold");
+    env.check_status("copies at threshold");
+    if (!env.model.copy_xoff[79] || env.model.pp_copy_headroom[79] != 0 ||
+        env.model.pp_copies[79] != int'(XOFF_RESET)) begin
+      env.fail("copies at threshold: copy state not set by the threshold alone");
+    end
+
+    // hysteresis down to the XON threshold
+    env.release_copies(4, 1'b0, 128);
+    env.release_copies(5, 1'b0, 128);
+    env.check_status("copies at xon");
+    if (!env.model.copy_xoff[79]) begin
+      env.fail("copies at xon: copy state cleared at the XON threshold");
+    end
+    env.release_copies(4, 1'b0, 1);
+    env.check_status("copies below xon");
+    if (env.model.copy_xoff[79]) begin
+      env.fail("copies below xon: copy state still set");
+    end
+    env.always_ready = 0;
+    env.idle_percent = 20;
+    env.release_all();
+
+    // a paused member fed by both DU ports below their cell thresholds
+    env.always_ready = 1;
+    env.idle_percent = 0;
+    refused_before = env.model.copy_refused[4];
+    without_xoff_before = env.model.refused_without_xoff;
+    repeat (511) begin
+      env.add(8, 1, env.dest(DEST_MCAST, 8, 7, 1));
+      env.add(9, 1, env.dest(DEST_MCAST, 8, 7, 1));
+    end
+    env.settle("both DU ports");
+    env.check_status("both DU ports");
+    if (env.model.copy_resv_used[4] != int'(COPY_RESV_RESET) ||
+        env.model.copy_headroom_used[4] != int'(COPY_HEADROOM_RESET) ||
+        env.model.copy_refused[4] != refused_before + 254 ||
+        env.model.pp_cells[71] >= int'(XOFF_RESET) || env.model.pp_cells[79] >= int'(XOFF_RESET)) begin
+      env.fail($sformatf(
+               "both DU ports: %0d copies in the reservation, %0d in headroom, %0d refused",
+               env.model.copy_resv_used[4],
+               env.model.copy_headroom_used[4],
+               env.model.copy_refused[4] - refused_before
+               ));
+    end
+    if (env.model.refused_without_xoff != without_xoff_before) begin
+      env.fail("both DU ports: a lossless copy was refused before XOFF");
+    end
+    env.always_ready = 0;
+    env.idle_percent = 20;
+    env.release_all();
+    env.check_status("reset budgets end");
+    env.load(base_partition());
+    env.wait_carved("base partition again");
   endtask
 
   initial begin
@@ -426,6 +597,8 @@ module tb_adm;
     shared_contention();
     pool_usage();
     copy_budgets();
+    copy_resv_raise();
+    copy_reset_budgets();
 
     env.settle("end");
     env.check_status("end");

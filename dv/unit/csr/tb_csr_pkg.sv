@@ -81,9 +81,9 @@ package tb_csr_pkg;
       for (int p = 0; p < 8; p++) begin
         bit [15:0] base;
         base = 16'(16'h0400 + 16'h20 * p);
-        add(base + 16'h00, ACC_RW, 1024, 32'h7FF);
-        add(base + 16'h04, ACC_RW, 0, 32'h7FF);
-        add(base + 16'h08, ACC_RW, 1024, 32'h7FF);
+        add(base + 16'h00, ACC_RW, 512, 32'h7FF);
+        add(base + 16'h04, ACC_RW, 256, 32'h7FF);
+        add(base + 16'h08, ACC_RW, 256, 32'h7FF);
         add(base + 16'h0C, ACC_RO, 0, 0);
         add(base + 16'h10, ACC_RO, 0, 0);
         add(base + 16'h14, ACC_CLEAR, 0, 0);
