@@ -1107,8 +1107,8 @@ class lub_test_drain_port extends lub_test;
 endclass
 
 `include "lub_tests_review.svh"
-`include "lub_tests_more.svh"
 `include "lub_tests_mcast.svh"
+`include "lub_tests_more.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;

@@ -1,5 +1,8 @@
 // registers of the copy budgets
 localparam bit [15:0] RegMcCells = 16'h001C;
+localparam bit [5:0] CopyResv = 6'h00;
+localparam bit [5:0] CopyHeadroom = 6'h04;
+localparam bit [5:0] CopyLossy = 6'h08;
 localparam bit [5:0] CopyUsed = 6'h0C;
 localparam bit [5:0] CopyLossyUsed = 6'h10;
 

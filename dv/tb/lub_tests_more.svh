@@ -600,6 +600,13 @@ class lub_test_mcast_flood extends lub_test_more;
     env.add_flow(make_flow(9, 1'b0, 0, 1'b1, 5, KIND_UNICAST, 8 * 6 + 5, 5));
     env.add_flow(make_flow(2, 1'b0, 0, 1'b1, 1, KIND_UNICAST, 65, 1));
     env.apply_plan(env.plan);
+
+    // the reference model has no copy budgets, so a copy may be refused only at 1,024 copies
+    for (int p = 0; p < NumRu; p++) begin
+      env.write(copy_reg(p, CopyResv), 1024);
+      env.write(copy_reg(p, CopyHeadroom), 0);
+      env.write(copy_reg(p, CopyLossy), 1024);
+    end
     start_watch(10'h0FF);
     env.traffic(10'h304, 30, 400);
     env.drain(400000);

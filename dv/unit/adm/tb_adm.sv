@@ -458,8 +458,10 @@ module tb_adm;
     env.settle("reservation raised");
     env.check_status("reservation raised");
     if (env.model.copy_resv_used[6] != 100 || env.model.copy_headroom_used[6] != 100 ||
-        env.model.copies_used(6) != int'(COPY_DESCS) ||
-        env.model.copy_refused[6] != refused_before + 10 || !env.model.copy_xoff[79]) begin
+        env.model.copies_used(
+            6
+        ) != int'(COPY_DESCS) || env.model.copy_refused[6] != refused_before + 10 ||
+            !env.model.copy_xoff[79]) begin
       env.fail($sformatf(
                "reservation raised: %0d copies in the reservation, %0d in headroom, %0d refused",
                env.model.copy_resv_used[6],
@@ -493,9 +495,9 @@ module tb_adm;
       env.model.mc_groups[b][8] = 8'b0001_0000;
     end
     env.model.xoff_level[71] = int'(XOFF_RESET);
-    env.model.xon_level[71] = int'(XON_RESET);
+    env.model.xon_level[71]  = int'(XON_RESET);
     env.model.xoff_level[79] = int'(XOFF_RESET);
-    env.model.xon_level[79] = int'(XON_RESET);
+    env.model.xon_level[79]  = int'(XON_RESET);
     env.configure();
     env.steps(2);
     env.load(copy_partition());
