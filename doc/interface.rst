@@ -335,9 +335,9 @@ A refused copy adds one to COPY_DROPS of its port, and a refused lossless copy s
 
 A copy holds its budget from its first cell until it is taken from its queue for sending (selected, whether it is then sent or returned unsent), until it is flushed, or until its frame is dropped after its first cell. A copy's descriptor is free by then, so the copies held by a port never exceed its 1,024 descriptors. A return reaches admission a few cycles after the event, and a model must accept a copy decided against the counts of any of the last few cycles, as for cells.
 
-A lossless copy is therefore refused only when the port's copy headroom is full or the port holds 1,024 copies. The second case with copy headroom unused arises only after COPY_HEADROOM is raised while fewer descriptors than the increase are free. Otherwise, before a port refuses a lossless copy, the copies that fill its copy headroom have set the copy state of their port-priorities.
+By these rules a lossless copy is refused only when the port's copy headroom is full or the port holds 1,024 copies. The second case with copy headroom unused arises only after COPY_HEADROOM is raised while fewer descriptors than the increase are free. Otherwise, before a port refuses a lossless copy, the copies that fill its copy headroom have set the copy state of their port-priorities.
 
-Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the copy headroom are always available to lossless copies. Within such budgets the condition on U never refuses a copy that its budget has room for. No error is reported when the sum is larger, and this is the case for a while when budgets are rewritten one register at a time. Lossy copies then hold descriptors that the reservation counts on, and the lossless copies that the free descriptors cannot take beside U go to copy headroom. For example, port 0 has COPY_RESV 100, COPY_HEADROOM 100 and COPY_LOSSY 824, and holds 824 lossy and 50 lossless copies when software writes COPY_LOSSY 324 and then COPY_RESV 600. Of the next lossless copies, 50 are charged to the reservation, the next 100 to copy headroom, which raises XOFF, and the rest are refused until copies are returned. The reset values are 512, 256 and 256.
+Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the copy headroom are always available to lossless copies. While the sum is at most 1,024 and each count is within its budget, the condition on U never refuses a copy that its budget has room for. A larger sum, or a budget lowered below its count, lets lossy copies hold descriptors that the reservation counts on, and both arise for a while when the budgets are rewritten one register at a time. No error is reported. The lossless copies that the free descriptors cannot take beside U then go to copy headroom. For example, port 0 has COPY_RESV 100, COPY_HEADROOM 100 and COPY_LOSSY 824, and holds 824 lossy and 50 lossless copies when software writes COPY_LOSSY 324 and then COPY_RESV 600. Of the next lossless copies, 50 are charged to the reservation, the next 100 to copy headroom, which raises XOFF, and the rest are refused until copies are returned. The reset values are 512, 256 and 256.
 
 COPY_USED and COPY_LOSSY_USED show the copies held by each port, and PP_COPIES the lossless copies of each DU port-priority.
 
