@@ -151,6 +151,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - mcast_drain_depth
      - Sixteen copies each on paused RU ports 0 and 1, then port 0 drained while port 1 stays paused.
      - COPY_USED, COPY_LOSSY_USED, QUEUE_FRAMES and MC_CELLS against the frames sent, zero QUEUE_DEPTH on the member queues throughout, zero COPY_USED[0] after the drain while port 1 holds its copies, every copy of port 1 delivered, zero COPY_USED and MC_CELLS at the end.
+   * - mcast_drain_applied
+     - Sixteen frames of ten cells with copies on paused RU ports 0 and 1, then port 0 drained while port 1 stays paused.
+     - The commit applied with port 1 still paused, and then zero QUEUE_DEPTH and QUEUE_FRAMES on port 0, zero COPY_USED[0], 16 copies on port 1, 160 cells in MC_CELLS and 16,224 in FREE_CELLS, then every copy of port 1 delivered and 16,384 free cells at the end.
    * - ingress_order
      - Eight RU ports into one queue, first into a paused lossless queue, then lossy at line rate.
      - Frames whose last beats are more than 40 cycles apart leave in arrival order.

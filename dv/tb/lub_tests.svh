@@ -1115,6 +1115,7 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pause_after_select review_pause_after_select;
   lub_test_review_mcast_drain review_mcast_drain;
   lub_test_mcast_drain_depth mcast_drain_depth;
+  lub_test_mcast_drain_applied mcast_drain_applied;
   lub_test_review_reset_cut_frame review_reset_cut_frame;
   lub_test_review_partition_change review_partition_change;
   lub_test_recfg_refusals recfg_refusals;
@@ -1231,6 +1232,10 @@ function automatic lub_test make_test(string name, lub_env env);
     "mcast_drain_depth": begin
       mcast_drain_depth = new(env);
       return mcast_drain_depth;
+    end
+    "mcast_drain_applied": begin
+      mcast_drain_applied = new(env);
+      return mcast_drain_applied;
     end
     "review_reset_cut_frame": begin
       review_reset_cut_frame = new(env);
