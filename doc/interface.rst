@@ -335,7 +335,7 @@ A refused copy adds one to COPY_DROPS of its port, and a refused lossless copy s
 
 A copy holds its budget from its first cell until it is taken from its queue for sending (selected, whether it is then sent or returned unsent), until it is flushed, or until its frame is dropped after its first cell. A copy's descriptor is free by then, so the copies held by a port never exceed its 1,024 descriptors. A return reaches admission a few cycles after the event, and a model must accept a copy decided against the counts of any of the last few cycles, as for cells.
 
-By these rules a lossless copy is refused only when the port's copy headroom is full or the port holds 1,024 copies. The second case with copy headroom unused arises only after COPY_HEADROOM is raised while fewer descriptors than the increase are free. Otherwise, before a port refuses a lossless copy, the copies that fill its copy headroom have set the copy state of their port-priorities.
+By these rules a lossless copy is refused only when the port's copy headroom is full or the port holds 1,024 copies. The second case with copy headroom unused arises only after COPY_HEADROOM is raised while fewer descriptors than the increase are free. Otherwise, when COPY_HEADROOM is above zero, a port refuses a lossless copy only while its copy headroom is full, and so while the copy state of each port-priority with a copy in that headroom is set.
 
 Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the copy headroom are always available to lossless copies. While the sum is at most 1,024 and each count is within its budget, the condition on U never refuses a copy that its budget has room for. A larger sum, or a budget lowered below its count, lets lossy copies hold descriptors that the reservation counts on, and both arise for a while when the budgets are rewritten one register at a time. No error is reported. The lossless copies that the free descriptors cannot take beside U then go to copy headroom. For example, port 0 has COPY_RESV 100, COPY_HEADROOM 100 and COPY_LOSSY 824, and holds 824 lossy and 50 lossless copies when software writes COPY_LOSSY 324 and then COPY_RESV 600. Of the next lossless copies, 50 are charged to the reservation, the next 100 to copy headroom, which raises XOFF, and the rest are refused until copies are returned. The reset values are 512, 256 and 256.
 
@@ -445,7 +445,7 @@ Enables and flushes
 
 A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. The walker takes each flushed frame and copy in turn. A flushed copy returns its copy budget when the walker takes it, and the walker then counts each of its cells through a port of the read counts of its own, so the reads of other ports never delay that count. A cell is returned when its last copy has been read or flushed, so a cell that a copy on another member port still holds stays stored, and counted in MC_CELLS, until that copy is sent or flushed. A cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain whose last copy is flushed are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port).
 
-The application of a commit that disables a port or queue waits until the flushed queues are empty and the walker has taken every flushed frame and copy and counted every cell of them. It does not wait for cells that copies on other ports still hold. For example, 16 frames of 10 cells each have copies queued on RU ports 0 and 1, port 1 is paused, and port 0 is drained. The commit is applied once the 16 copies of port 0 are flushed and their 160 cells counted, and the 160 cells stay stored until port 1 sends its copies or is drained in turn. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero. With no other traffic, and no copy of the flushed frames left on another port, FREE_CELLS reads 16,384.
+The application of a commit that disables a port or queue waits until the flushed queues are empty and the walker has taken every flushed frame and copy, counted every cell of them and returned the cells that no other copy holds. It does not wait for cells that copies on other ports still hold. For example, 16 frames of 10 cells each have copies queued on RU ports 0 and 1, port 1 is paused, and port 0 is drained. The commit is applied once the 16 copies of port 0 are flushed and their 160 cells counted, and the 160 cells stay stored until port 1 sends its copies or is drained in turn. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero. With no other traffic, and no copy of the flushed frames left on another port, FREE_CELLS reads 16,384.
 
 Partition changes
 ~~~~~~~~~~~~~~~~~
