@@ -345,7 +345,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Not covered by a top-level test: a multicast remap, and histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - A multicast remap test is not written yet. Saturation is out of reach of simulation.
    * - \-
-     - The reference model has no copy budgets, and no top-level test covers a refused copy, copy headroom, the copy state with its XOFF, or the registers COPY_DROPS and PP_COPIES. At the reset copy budgets (512, 256 and 256) mcast_flood holds more copies on a port than the budgets admit and loses copies that the model expects, so it writes COPY_RESV 1,024, COPY_HEADROOM 0 and COPY_LOSSY 1,024 on every RU port, under which a copy is refused only when its port holds 1,024 copies. The other top-level tests run at the reset copy budgets, and only mcast_drain_depth reads COPY_USED, COPY_LOSSY_USED and MC_CELLS. The copy budgets are checked by the unit tests adm_smoke and qm_dl_mcast.
+     - The reference model has no copy budgets, and no top-level test covers a refused copy, copy headroom, the copy state with its XOFF, or the registers COPY_DROPS and PP_COPIES. At the reset copy budgets (512, 256 and 256) mcast_flood holds more copies on a port than the budgets admit and loses copies that the model expects, so it writes COPY_RESV 1,024, COPY_HEADROOM 0 and COPY_LOSSY 1,024 on every RU port, under which a copy is refused only when its port holds 1,024 copies. The other top-level tests run at the reset copy budgets. Only mcast_drain_depth and mcast_drain_applied read COPY_USED and MC_CELLS, and only mcast_drain_depth reads COPY_LOSSY_USED. The copy budgets are checked by the unit tests adm_smoke and qm_dl_mcast.
      - Top-level tests not written yet.
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
