@@ -78,7 +78,7 @@ Unit notes
 * The queue manager keeps two frame registers per queue, the head and one look-ahead frame, refilled from the descriptor and frame-link memories one read per cycle per direction. One queue can be popped in two consecutive cycles and then every other cycle.
 * The scheduler takes each queue's frame count as well as its head, because the head register is briefly invalid after a pop while the look-ahead refills. Strict priority and deficit refills are decided on backlogged queues, so such a gap neither lets a lower strict queue ahead nor refills deficits early.
 * Multicast copies carry the number of unicast frames enqueued to their queue before them, instead of a per-direction sequence number on every element, which gives the same arrival order without a sequence memory for unicast frames and cannot wrap while a paused queue holds its head.
-* Admission decides the copies of a multicast frame at its first cell, all members in the cycle of the cell's budget check, against copy counts held in registers per RU port (reservation, headroom, lossy and total) and per DU port-priority (lossless copies and those in headroom). A copy is refused while its port holds 1,024 copies, so a copy linked at the end of its frame always finds a free descriptor. The room of the reservation and of the lossy copies also takes the held copies plus the unused copy headroom below 1,024, with one adder and one comparator per port on the path from the counts to the decision. The copy state of a DU port-priority compares its lossless copies with both thresholds of PP_THRESH. The check of a free descriptor at the end of a frame stays as a backstop for smaller copy memories.
+* Admission decides the copies of a multicast frame at its first cell, all members in the cycle of the cell's budget check, against copy counts held in registers per RU port (reservation, headroom, lossy and total) and per DU port-priority (lossless copies and those in headroom). A copy is refused while its port holds 1,024 copies, so a copy linked at the end of its frame always finds a free descriptor. The room of the reservation and of the lossy copies also compares the copies outside copy headroom, counted in a register of their own, with 1,024 less COPY_HEADROOM held in a register, so the decision waits on one comparator per budget as before. The copy state of a DU port-priority compares its lossless copies with both thresholds of PP_THRESH. The check of a free descriptor at the end of a frame stays as a backstop for smaller copy memories.
 * Each copy's budget (headroom bit, lossless bit, ingress port and class) is written beside its descriptor in a memory of the copy unit, and read back and returned to admission when the descriptor is freed, after a pop or after the walker fetched the flushed copy. A port frees at most one descriptor per cycle, so each port has one return path.
 * The read counts are 16 arrays of 1,024 x 4 bits, one per buffer bank. Each is at the 4,096-bit line and kept in registers, so a second read and write port costs a read multiplexer and write enables, not a two-port macro. The read engine's releases and the walker's cells each have a lane with its own port. A cell reached by both lanes in one cycle is counted twice by the release lane, which alone writes and frees it. Each lane frees on its own free port of the direction, so with multicast the walker's frees of discarded frames pass through the walk lane too.
 * The charge identity of a cell carries a multicast flag, so the cells of a multicast frame count in MC_CELLS and leave the queue depths alone while they are still charged to the budgets of the lowest member's queue.

@@ -307,7 +307,7 @@ Copy budgets
 
 Each RU port has 1,024 copy descriptors and admits copies against budgets counted in copies. The budgets of port p are the copy reservation COPY_RESV[p] and the copy headroom COPY_HEADROOM[p], which take lossless copies, and the lossy copy threshold COPY_LOSSY[p]. They are plain registers and take effect at once. A value below the copies already held refuses new copies until the count falls below it, and removes no copy.
 
-The copies of a frame are decided at its first cell, one member at a time and independently of each other, against the counts of that member port. A copy is lossless when the frame's class is lossless at its first cell. The unused copy headroom U of a port is COPY_HEADROOM less the port's copies charged to copy headroom, or zero when that is negative. A copy is charged outside copy headroom only while the port's held copies plus U are fewer than 1,024, so that the descriptors left free cover the copy headroom not yet taken.
+The copies of a frame are decided at its first cell, one member at a time and independently of each other, against the counts of that member port. A copy is lossless when the frame's class is lossless at its first cell. The copies of a port outside copy headroom, O, are those charged to its copy reservation and its lossy copies. A copy is charged outside copy headroom only while O + COPY_HEADROOM is below 1,024, so that the descriptors left free always cover the copy headroom not yet taken.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +320,7 @@ The copies of a frame are decided at its first cell, one member at a time and in
      - refused when the port already holds 1,024 copies
    * - 2
      - lossless
-     - charged to the copy reservation when the port's copies charged to it are fewer than COPY_RESV and its held copies plus U are fewer than 1,024
+     - charged to the copy reservation when the port's copies charged to it are fewer than COPY_RESV and O + COPY_HEADROOM < 1,024
    * - 3
      - lossless
      - charged to the copy headroom when the port's copies charged to it are fewer than COPY_HEADROOM
@@ -329,7 +329,7 @@ The copies of a frame are decided at its first cell, one member at a time and in
      - refused
    * - 5
      - lossy
-     - charged to the lossy copies when the port's lossy copies are fewer than COPY_LOSSY and its held copies plus U are fewer than 1,024, and refused otherwise
+     - charged to the lossy copies when the port's lossy copies are fewer than COPY_LOSSY and O + COPY_HEADROOM < 1,024, and refused otherwise
 
 A refused copy adds one to COPY_DROPS of its port, and a refused lossless copy sets IRQ_STATUS.LOSSLESS_DROP. The frame goes on to the members whose copies were accepted. When no copy is accepted, the frame is dropped at its first cell, counted in RX_DROPS, and names no queue. The copies are decided before the first cell is charged. When that cell finds no cell budget, the frame is dropped and its accepted copies are not taken. No copy is decided for a frame that is dropped at classification, or for a bad frame that ends in its first cell.
 
@@ -337,7 +337,7 @@ A copy holds its budget from its first cell until it is taken from its queue for
 
 By these rules a lossless copy is refused only when the port's copy headroom is full or the port holds 1,024 copies. The second case with copy headroom unused arises only after COPY_HEADROOM is raised while fewer descriptors than the increase are free. Otherwise, when COPY_HEADROOM is above zero, a port refuses a lossless copy only while its copy headroom is full, and so while the copy state of each port-priority with a copy in that headroom is set.
 
-Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the copy headroom are always available to lossless copies. While the sum is at most 1,024 and each count is within its budget, the condition on U never refuses a copy that its budget has room for. A larger sum, or a budget lowered below its count, lets lossy copies hold descriptors that the reservation counts on, and both arise for a while when the budgets are rewritten one register at a time. No error is reported. The lossless copies that the free descriptors cannot take beside U then go to copy headroom. For example, port 0 has COPY_RESV 100, COPY_HEADROOM 100 and COPY_LOSSY 824, and holds 824 lossy and 50 lossless copies when software writes COPY_LOSSY 324 and then COPY_RESV 600. Of the next lossless copies, 50 are charged to the reservation, the next 100 to copy headroom, which raises XOFF, and the rest are refused until copies are returned. The reset values are 512, 256 and 256.
+Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the copy headroom are always available to lossless copies. While the sum is at most 1,024 and each count is within its budget, the condition on O never refuses a copy that its budget has room for. A larger sum, or a budget lowered below its count, lets lossy copies hold descriptors that the reservation counts on, and both arise for a while when the budgets are rewritten one register at a time. No error is reported. The lossless copies that the condition on O keeps out of the reservation then go to copy headroom. For example, port 0 has COPY_RESV 100, COPY_HEADROOM 100 and COPY_LOSSY 824, and holds 824 lossy and 50 lossless copies when software writes COPY_LOSSY 324 and then COPY_RESV 600. Of the next lossless copies, 50 are charged to the reservation, the next 100 to copy headroom, which raises XOFF, and the rest are refused until copies are returned. The reset values are 512, 256 and 256.
 
 COPY_USED and COPY_LOSSY_USED show the copies held by each port, and PP_COPIES the lossless copies of each DU port-priority.
 

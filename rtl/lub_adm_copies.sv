@@ -58,6 +58,7 @@ module lub_adm_copies
   copies_t [NUM_RU-1:0] resv_q;
   copies_t [NUM_RU-1:0] headroom_q;
   copies_t [NUM_RU-1:0] lossy_q;
+  copies_t [NUM_RU-1:0] outside_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -65,6 +66,7 @@ module lub_adm_copies
       resv_q     <= '0;
       headroom_q <= '0;
       lossy_q    <= '0;
+      outside_q  <= '0;
     end else begin
       for (int p = 0; p < int'(NUM_RU); p++) begin
         logic take;
@@ -83,30 +85,40 @@ module lub_adm_copies
             - copies_t'(ret && copy_i.ret_headroom[p]) - copies_t'(rel && rel_q[p].headroom);
         lossy_q[p] <= lossy_q[p] + copies_t'(take && !copy_i.chg.lossless)
             - copies_t'(ret && !copy_i.chg.lossless) - copies_t'(rel && !rel_q[p].lossless);
+        outside_q[p] <= outside_q[p] + copies_t'(take && !copy_i.take_headroom[p])
+            - copies_t'(ret && !copy_i.ret_headroom[p]) - copies_t'(rel && !rel_q[p].headroom);
       end
     end
   end
 
-  // a headroom copy needs a free descriptor, and any other copy must also leave one free for
-  // each unused copy of headroom
-  localparam int unsigned SPARE_W = COPY_W + 1;
+  // descriptors left to copies outside copy headroom, registered off the decision path
+  copies_t [NUM_RU-1:0] outside_limit_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outside_limit_q <= '0;
+    end else begin
+      for (int p = 0; p < int'(NUM_RU); p++) begin
+        outside_limit_q[p] <= '0;
+        if (copy_cfg_i[p].headroom < copies_t'(COPY_DESCS)) begin
+          outside_limit_q[p] <= copies_t'(COPY_DESCS) - copy_cfg_i[p].headroom;
+        end
+      end
+    end
+  end
+
+  // Every copy needs a free descriptor, and a copy outside copy headroom must also leave one for
+  // each copy that the headroom can still take. Held copies plus unused headroom below 1,024 is
+  // the same as copies outside headroom plus COPY_HEADROOM below 1,024 with a free descriptor.
   always_comb begin
     for (int p = 0; p < int'(NUM_RU); p++) begin
-      copies_t unused;
-      logic [SPARE_W-1:0] needed;
       logic free;
       logic spare;
-      unused = '0;
-      if (copy_cfg_i[p].headroom > headroom_q[p]) begin
-        unused = copy_cfg_i[p].headroom - headroom_q[p];
-      end
-      needed = SPARE_W'(used_q[p]) + SPARE_W'(unused);
       free = used_q[p] < copies_t'(COPY_DESCS);
-      spare = needed < SPARE_W'(COPY_DESCS);
-      room_o.resv[p] = spare && (resv_q[p] < copy_cfg_i[p].resv);
+      spare = outside_q[p] < outside_limit_q[p];
+      room_o.resv[p] = free && spare && (resv_q[p] < copy_cfg_i[p].resv);
       room_o.headroom[p] = free && (headroom_q[p] < copy_cfg_i[p].headroom);
-      room_o.lossy[p] = spare && (lossy_q[p] < copy_cfg_i[p].lossy);
+      room_o.lossy[p] = free && spare && (lossy_q[p] < copy_cfg_i[p].lossy);
     end
   end
 
@@ -200,6 +212,7 @@ module lub_adm_copies
   for (genvar p = 0; p < NUM_RU; p++) begin : g_port_check
     `LUB_ASSERT(ReleaseFromDownlink, rel_valid_i[p] |-> port_is_du(rel_i[p].in_port))
     `LUB_ASSERT(UsedIsSum, 32'(used_q[p]) == 32'(resv_q[p]) + 32'(headroom_q[p]) + 32'(lossy_q[p]))
+    `LUB_ASSERT(OutsideIsSum, 32'(outside_q[p]) == 32'(resv_q[p]) + 32'(lossy_q[p]))
     `LUB_ASSERT(UsedWithinSlots, 32'(used_q[p]) <= COPY_DESCS)
   end
   for (genvar i = 0; i < NUM_DL_PP; i++) begin : g_pp_check

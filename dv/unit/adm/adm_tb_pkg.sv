@@ -130,18 +130,13 @@ package adm_tb_pkg;
       return copy_resv_used[p] + copy_headroom_used[p] + copy_lossy_used[p];
     endfunction
 
-    // copy headroom not yet taken, which the other copies leave free
-    function int copy_headroom_unused(int p);
-      return (copy_headroom[p] > copy_headroom_used[p]) ? copy_headroom[p] - copy_headroom_used[p] : 0;
-    endfunction
-
     // copy decisions of one member, in the order of the specification
     function void decide_copy(int p, bit lossless, output bit accept, output bit headroom);
       bit spare;
       accept   = 0;
       headroom = 0;
       if (copies_used(p) >= int'(COPY_DESCS)) return;
-      spare = copies_used(p) + copy_headroom_unused(p) < int'(COPY_DESCS);
+      spare = copy_resv_used[p] + copy_lossy_used[p] + copy_headroom[p] < int'(COPY_DESCS);
       if (lossless) begin
         if (spare && copy_resv_used[p] < copy_resv[p]) begin
           accept = 1;
