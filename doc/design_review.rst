@@ -30,13 +30,13 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 4
      - A lossy multicast flood to eight ports filled the fan-out FIFO and copy pool, after which lossless multicast frames were dropped at their first cell without XOFF, and lossless copies waited behind many lossy ones.
      - lossless loss, missed target
-     - Copies are linked in the enqueue cycle, and a refused lossy copy never blocks a lossless one. Each RU port admits copies against a copy reservation and copy headroom for lossless copies, whose headroom raises XOFF, and a lossy copy threshold.
+     - Copies are linked in the enqueue cycle, and a refused lossy copy never blocks a lossless one. Each RU port admits copies against a copy reservation and copy headroom for lossless copies, whose headroom raises XOFF, and a lossy copy threshold. A copy outside copy headroom leaves a free descriptor for each copy the headroom can still take, and the copy state also rises at the XOFF threshold of PP_THRESH.
      - adm_smoke (copy budgets at the unit), no top-level test yet
    * - 5
      - A flush through the scheduler never selects a disabled or paused queue, so a drain hung. A discard walk that freed a multicast frame's cells while another member's copy was queued freed them twice, and a group whose only enabled member was drained leaked its cells.
      - corruption, hang
      - A flush splices the queue onto the discard list whatever its eligibility, and the walker has its own chain-memory port. A flushed copy only counts as a read. The copy count is fixed at the first cell, and a frame with no member is dropped.
-     - drain_port, review_mcast_drain, qm_dl_mcast
+     - drain_port, review_mcast_drain, mcast_drain_applied, qm_dl_mcast
    * - 6
      - A reservation grown from 500 to 1,500 was used at once while lossy queues held the pool's shared space, so the group took cells that other budgets owned, the free list ran dry and the merge stalled every port without XOFF.
      - lossless loss, stall
