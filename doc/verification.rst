@@ -149,11 +149,14 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - Traffic at bin widths 4, 0 and 100, and paused frames that exceed 1,500 cycles.
      - Bins against the egress residence times, after a clear of one bin and of one class.
    * - mcast_flood
-     - Both DU ports at line rate into six groups that cover every RU port.
+     - Both DU ports at line rate into six groups that cover every RU port, with copy budgets that refuse a copy only at 1,024 copies.
      - Every copy delivered once and in order, counters, an empty buffer afterwards.
    * - mcast_drain_depth
      - Sixteen copies each on paused RU ports 0 and 1, then port 0 drained while port 1 stays paused.
      - COPY_USED, COPY_LOSSY_USED, QUEUE_FRAMES and MC_CELLS against the frames sent, zero QUEUE_DEPTH on the member queues throughout, zero COPY_USED[0] after the drain while port 1 holds its copies, every copy of port 1 delivered, zero COPY_USED and MC_CELLS at the end.
+   * - mcast_drain_applied
+     - Sixteen frames of ten cells with copies on paused RU ports 0 and 1, then port 0 drained while port 1 stays paused.
+     - The commit applied with port 1 still paused, and then zero QUEUE_DEPTH and QUEUE_FRAMES on port 0, zero COPY_USED[0], 16 copies on port 1, 160 cells in MC_CELLS and 16,224 in FREE_CELLS, then every copy of port 1 delivered and 16,384 free cells at the end.
    * - ingress_order
      - Eight RU ports into one queue, first into a paused lossless queue, then lossy at line rate.
      - Frames whose last beats are more than 40 cycles apart leave in arrival order.
@@ -272,7 +275,7 @@ The hardest units have testbenches of their own, each with an independent model 
    * - recfg_holds
      - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap, holds from a queue to a group and from a group to a queue, a move to a group that reaches the old queue and needs no hold, and removals whose PCP fallback is one group or two queues.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
-     - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words.
+     - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies, the reservation raised while lossy copies hold the descriptors, the copy state set by the XOFF threshold alone, and a port at the reset copy budgets fed by both DU ports, with no lossless copy refused while its port-priority's copy state is clear), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words.
    * - ram_*
      - Each RAM wrapper size of the design built from the platform's macro models against the behavioural wrapper.
 
@@ -400,7 +403,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - Saturation is out of reach of simulation.
    * - \-
-     - The reference model has no copy budgets, and no top-level test covers a refused copy, copy headroom with its XOFF, or the registers COPY_RESV, COPY_HEADROOM, COPY_LOSSY, COPY_DROPS and PP_COPIES. The top-level tests run at the reset copy budgets, under which a copy is refused only when its port holds 1,024 copies, and only mcast_drain_depth reads COPY_USED, COPY_LOSSY_USED and MC_CELLS. The copy budgets are checked by the unit tests adm_smoke and qm_dl_mcast.
+     - The reference model has no copy budgets, and no top-level test covers a refused copy, copy headroom, the copy state with its XOFF, or the registers COPY_DROPS and PP_COPIES. At the reset copy budgets (512, 256 and 256) mcast_flood holds more copies on a port than the budgets admit and loses copies that the model expects, so it writes COPY_RESV 1,024, COPY_HEADROOM 0 and COPY_LOSSY 1,024 on every RU port, under which a copy is refused only when its port holds 1,024 copies. The other top-level tests run at the reset copy budgets. Only mcast_drain_depth and mcast_drain_applied read COPY_USED and MC_CELLS, and only mcast_drain_depth reads COPY_LOSSY_USED. The copy budgets are checked by the unit tests adm_smoke and qm_dl_mcast.
      - Top-level tests not written yet.
    * - \-
      - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
