@@ -1,0 +1,20 @@
+# counters return exactly the charges of released cells
+[options]
+mode bmc
+depth 10
+timeout 2400
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D CHECK_RETURN -F dv/formal/adm/formal_adm.f --top formal_adm
+prep -top formal_adm
+memory_map
+opt -fast
+
+[files]
+rtl rtl
+dv/formal/adm/formal_adm.f dv/formal/adm/formal_adm.f
+dv/formal/adm/formal_adm.sv dv/formal/adm/formal_adm.sv
+dv/formal/adm/formal_adm_carve.sv dv/formal/adm/formal_adm_carve.sv

@@ -1,0 +1,2 @@
+-F formal_adm.f
+tb_formal_adm.sv
