@@ -48,10 +48,12 @@ model:
 	status=0; \
 	for model in $$models; do \
 	  name=$$(basename $$model .m); \
+	  TIMEFORMAT="model $$name: %R s, %U s user"; \
 	  rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c $$model \
 	    && cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread \
-	    && $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log \
-	    && echo "model $$name: passed" || { status=1; echo "model $$name: failed"; }; \
+	    && time $(BUILD)/model/$$name > $(BUILD)/model/$$name.log \
+	    && grep -E "error found|states, " $(BUILD)/model/$$name.log \
+	    && echo "model $$name: passed" || { status=1; tail -n 40 $(BUILD)/model/$$name.log; echo "model $$name: failed"; }; \
 	done; \
 	exit $$status
 

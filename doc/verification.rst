@@ -252,7 +252,7 @@ Formal proofs
 Protocol models
 ---------------
 
-``make model`` runs two Murphi models of the epoch commit and the remap holds with Rumur, outside CI. One interleaves the messages of the protocol freely, and the other steps the reconfiguration pipeline cycle by cycle. Both have one ingress port, two queues, two flows, two frames, two holds and an epoch counter modulo 4, and check ownership, data, per-flow order and deadlock. Their contents, what they leave out and their run times are described beside them in dv/protocol.
+``make model`` runs two Murphi models of the epoch commit and the remap holds with Rumur, outside CI. One interleaves the messages of the protocol freely, and the other steps the reconfiguration pipeline cycle by cycle. Both have one ingress port, two queues, two flows, two frames, two holds and an epoch counter modulo 4, select the design as built, refuse a commit with HOLD_PENDING also when a logged PCP entry belongs to a port one of whose flow entries has a hold, and check ownership, data, per-flow order and deadlock. Their contents, what they leave out and their run times are described beside them in dv/protocol.
 
 The models found four reorders in the design as it was then built, each of which is now a top-level test and is fixed in the design and the specification.
 
@@ -304,7 +304,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Per-port multicast copy budgets (copy reservation, copy headroom and the lossy copy threshold) are not built. A multicast frame is charged once, to the queue of its lowest member port.
      - Not built yet.
    * - \-
-     - A remap whose new destination reaches several queues (a multicast group, or a removed flow whose PCP fallback is multicast) gets no hold, so the flow's order across that commit is not kept.
+     - A remap whose new destination reaches several queues (a multicast group, or a removed flow entry whose port's PCP table reaches several queues or a multicast group) gets no hold, so the flow's order across that commit is not kept.
      - The queue manager appends a side list to one queue only.
    * - \-
      - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
@@ -354,9 +354,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - In recfg_random a PCP hold (port 8, PCP 0) was seen standing for 30,000 cycles or more after the testbench had estimated its end, so the test accepts HOLD_PENDING for a flow entry of a port whose PCP hold it saw end. Whether the hold lasts too long or the estimate is early is not known.
      - Open. The testbench does not see the fence of a hold.
-   * - \-
-     - The protocol models still select, by their constants, the design as it was before the fixes of their four faults. Runs with the fixed values took over five minutes on two cores (the pipeline model passed in 501 s), and the liveness proof of the message model did not finish.
-     - The models are not yet cut down to run within five minutes at the fixed values.
    * - \-
      - recfg_refusals stops making progress under Verilator after its third round of a staging command followed at once by a commit (no output for 300 s), while it passes on the simulator, so make coverage leaves it out.
      - Open. STAGING is reached only by timing, and the race may resolve differently under Verilator in a way the test does not handle.

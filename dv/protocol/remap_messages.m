@@ -5,26 +5,37 @@ const
   HOLDS: 2;
   EPOCHS: 4;
   LOG_ROWS: 2;
-  SELQ_DEPTH: 2;
+  SELQ_DEPTH: 1;
   FLUSHED: 1;
 
-  -- true refuses a commit that would take a pending hold more than half the epoch range back.
-  HOLD_AGE_LIMIT: false;
+  -- true refuses a commit that would take a pending hold more than half the epoch range back
+  HOLD_AGE_LIMIT: true;
 
-  -- as built a fence counts a frame when it is selected, as DEQ_FRAMES does, true counts it
-  -- when it starts or is returned.
-  FENCE_AT_START: false;
+  -- true counts a frame for a fence when it starts or is returned, false when it is selected
+  FENCE_AT_START: true;
 
-  -- false starts a frame when it is selected.
+  -- false starts a frame when it is selected
   SELECTED_FIFOS: true;
 
-  -- as built a flow hold parks only frames that hit the flow table.
-  FLOW_HOLD_NEEDS_HIT: true;
+  -- true parks only frames of a flow hold that hit the flow table
+  FLOW_HOLD_NEEDS_HIT: false;
 
   REMOVALS: true;
 
-  -- true refuses a flow entry with HOLD_PENDING while a PCP entry of its port has a hold.
-  FLOW_WAITS_FOR_PCP_HOLD: false;
+  -- true refuses a flow entry with HOLD_PENDING while a PCP entry of its port has a hold
+  FLOW_WAITS_FOR_PCP_HOLD: true;
+
+  -- true refuses a PCP entry with HOLD_PENDING while a flow entry of its port has a hold
+  PCP_WAITS_FOR_FLOW_HOLD: true;
+
+  -- false keeps both queues enabled, so that nothing is flushed
+  QUEUE_DISABLE: false;
+
+  -- true keeps an entry for flow 0, so that only flow 1 is added and removed
+  FLOW0_ENTRY_KEPT: true;
+
+  -- true keeps the PCP 0 entry on queue 0
+  PCP0_KEPT: true;
 
 type
   frame_t: scalarset(FRAMES);
@@ -54,6 +65,7 @@ type
     hit: boolean;
     dest: dest_t;
     marked: boolean;
+    exempt: boolean;
     earlier: array[frame_t] of boolean;
     overtaken: boolean;
   end;
@@ -74,6 +86,7 @@ type
     age: age_t;
     queue: queue_t;
     fence: mask_t;
+    left: array[queue_t] of count_t;
   end;
 
 var
@@ -96,7 +109,6 @@ var
   enable: array[queue_t] of boolean;
 
   hold: array[hold_idx_t] of hold_t;
-  fence_left: array[queue_t] of count_t;
 
   release_msg: array[hold_idx_t] of boolean;
 
@@ -263,10 +275,15 @@ begin
   return exists h: hold_idx_t do hold[h].state != H_FREE & hold[h].pcp end;
 end;
 
+function flow_held(): boolean;
+begin
+  return exists h: hold_idx_t do hold[h].state != H_FREE & !hold[h].pcp end;
+end;
+
 function hold_pending(): boolean;
 begin
   return exists k: flow_t do
-    (staged_pcp[k] & key_held(true, k))
+    (staged_pcp[k] & (key_held(true, k) | (PCP_WAITS_FOR_FLOW_HOLD & flow_held())))
     | (staged_flow[k] & (key_held(false, k) | (FLOW_WAITS_FOR_PCP_HOLD & pcp_held())))
   end;
 end;
@@ -320,8 +337,12 @@ end;
 
 procedure passed_one(q: queue_t);
 begin
-  if fence_left[q] > 0 then
-    fence_left[q] := fence_left[q] - 1;
+  for h: hold_idx_t do
+    if hold[h].state = H_FENCED then
+      if hold[h].left[q] > 0 then
+        hold[h].left[q] := hold[h].left[q] - 1;
+      end;
+    end;
   end;
 end;
 
@@ -378,13 +399,14 @@ ruleset f: frame_t; fl: flow_t do
   ==>
   begin
     for g: frame_t do
-      frames[f].earlier[g] := frames[g].live & frames[g].flow = fl;
+      frames[f].earlier[g] := frames[g].live & frames[g].flow = fl & !frames[g].exempt;
     end;
     frames[f].live := true;
     frames[f].flow := fl;
     frames[f].old := false;
     frames[f].looked := false;
     frames[f].marked := false;
+    frames[f].exempt := false;
     frames[f].overtaken := false;
     push(ingress, f);
   end;
@@ -425,16 +447,27 @@ end;
 rule "outcome"
   ingress.n > 0 & frames[ingress.at[0]].looked
 ==>
-var f: frame_t; parked: boolean;
+var f: frame_t; parked: boolean; flow_matched: boolean; takes: boolean;
 begin
   f := ingress.at[0];
   pop_head(ingress);
   if frames[f].dest = QUEUES then
     free_frame(f);
   else
+    -- a frame that matches a flow hold is not parked on a PCP hold, and one that missed the
+    -- table is parked on the flow hold only when it goes to the hold's new queue
+    flow_matched := exists h: hold_idx_t do hold_matches(h, f) & !hold[h].pcp end;
     parked := false;
     for h: hold_idx_t do
-      if !parked & hold_matches(h, f) then
+      takes := false;
+      if hold_matches(h, f) then
+        if hold[h].pcp then
+          takes := !flow_matched;
+        else
+          takes := frames[f].hit | hold[h].queue = frames[f].dest;
+        end;
+      end;
+      if !parked & takes then
         assert hold[h].queue = frames[f].dest "frame parked on a hold of another queue";
         push(side[h], f);
         parked := true;
@@ -456,6 +489,7 @@ end;
 ruleset v0: stage_flow_t; v1: stage_flow_t; c0: stage_pcp_t; c1: stage_pcp_t; en: boolean do
   rule "stage and commit"
     !busy & rows(v0, v1, c0, c1) <= LOG_ROWS & changes(v0, v1, c0, c1) & holds_young()
+    & (QUEUE_DISABLE | en) & (!FLOW0_ENTRY_KEPT | v0 != QUEUES) & (!PCP0_KEPT | c0 = QUEUES)
   ==>
   var placed: boolean; o: mask_t; n: mask_t; t: table_t;
   begin
@@ -512,6 +546,22 @@ ruleset v0: stage_flow_t; v1: stage_flow_t; c0: stage_pcp_t; c1: stage_pcp_t; en
         frames[f].old := true;
       end;
     end;
+    -- a removal whose PCP fallback reaches several queues gets no hold, so the order of its
+    -- flow across the commit is not kept
+    for k: flow_t do
+      if staged_flow[k] & ones(reach(bank_other, false, k)) > 1 then
+        for f: frame_t do
+          if frames[f].live & frames[f].flow = k then
+            frames[f].exempt := true;
+            for g: frame_t do
+              if frames[g].live then
+                frames[g].earlier[f] := false;
+              end;
+            end;
+          end;
+        end;
+      end;
+    end;
     table_before := bank_now;
     t := bank_now;
     bank_now := bank_other;
@@ -540,7 +590,9 @@ begin
       hold[h].state := H_FENCED;
       for q: queue_t do
         if hold[h].fence[q] then
-          fence_left[q] := queue[q].n + (FENCE_AT_START ? selected(q) : 0);
+          hold[h].left[q] := queue[q].n + (FENCE_AT_START ? selected(q) : 0);
+        else
+          hold[h].left[q] := 0;
         end;
       end;
     end;
@@ -569,7 +621,7 @@ end;
 
 ruleset h: hold_idx_t do
   rule "fence passed"
-    hold[h].state = H_FENCED & forall q: queue_t do !hold[h].fence[q] | fence_left[q] = 0 end
+    hold[h].state = H_FENCED & forall q: queue_t do hold[h].left[q] = 0 end
   ==>
   begin
     hold[h].state := H_RELEASING;
@@ -678,7 +730,6 @@ begin
   for q: queue_t do
     clear_list(queue[q]);
     enable[q] := true;
-    fence_left[q] := 0;
   end;
   for h: hold_idx_t do
     clear_list(side[h]);
@@ -689,9 +740,9 @@ begin
   for s: boolean do
     clear_list(selq[s]);
   end;
-  bank_now.flow[0] := f0;
+  bank_now.flow[0] := (FLOW0_ENTRY_KEPT & f0 = QUEUES) ? 0 : f0;
   bank_now.flow[1] := f1;
-  bank_now.pcp[0] := p0;
+  bank_now.pcp[0] := PCP0_KEPT ? 0 : p0;
   bank_now.pcp[1] := p1;
   for k: flow_t do
     staged_flow[k] := false;

@@ -7,7 +7,11 @@ const
   FLUSHED: 1;
 
   -- true refuses a commit that would take a pending hold more than half the epoch range back
-  HOLD_AGE_LIMIT: false;
+  HOLD_AGE_LIMIT: true;
+
+  -- true refuses a flow entry while the port's PCP entry has a hold, and a PCP entry while a
+  -- flow entry of the port has one
+  CROSS_HOLD_PENDING: true;
 
 type
   frame_t: scalarset(FRAMES);
@@ -58,6 +62,7 @@ type
     age: age_t;
     queue: queue_t;
     fence: mask_t;
+    left: array[queue_t] of count_t;
   end;
 
 var
@@ -93,7 +98,6 @@ var
   complete: boolean;
   applied: boolean;
   hold: array[hold_idx_t] of hold_t;
-  fence_left: array[queue_t] of count_t;
 
   -- queue manager side of the holds
   pending: array[hold_idx_t] of boolean;
@@ -181,6 +185,9 @@ begin
   if (staged_flow & key_held(false)) | (staged_pcp & key_held(true)) then
     return false;
   end;
+  if CROSS_HOLD_PENDING & ((staged_flow & key_held(true)) | (staged_pcp & key_held(false))) then
+    return false;
+  end;
   needed := 0;
   free := 0;
   if needs_hold(false) then needed := needed + 1; end;
@@ -257,7 +264,6 @@ ruleset sof: 0..FLOWS; go: boolean; pop: 0..QUEUES; cmd: 0..8; decide: boolean d
     passed: array[hold_idx_t] of boolean;
     start_len: array[queue_t] of count_t;
     gone: array[queue_t] of count_t;
-    load: mask_t;
     park: boolean;
     done_old: count_t;
     done_now: count_t;
@@ -303,8 +309,7 @@ ruleset sof: 0..FLOWS; go: boolean; pop: 0..QUEUES; cmd: 0..8; decide: boolean d
     accept := decide & check_ok & holds_young();
     refuse := decide & !accept;
     for h: hold_idx_t do
-      passed[h] := hold[h].state = H_FENCED
-        & forall q: queue_t do !hold[h].fence[q] | fence_left[q] = 0 end;
+      passed[h] := hold[h].state = H_FENCED & forall q: queue_t do hold[h].left[q] = 0 end;
       was_state[h] := hold[h].state;
       was_pending[h] := pending[h];
       side_used[h] := side[h].n > 0;
@@ -313,9 +318,6 @@ ruleset sof: 0..FLOWS; go: boolean; pop: 0..QUEUES; cmd: 0..8; decide: boolean d
     for q: queue_t do
       start_len[q] := queue[q].n;
       gone[q] := 0;
-      load[q] := was_drain_q & exists h: hold_idx_t do
-        was_state[h] = H_ACTIVE & hold[h].fence[q]
-      end;
     end;
 
     -- pop and flush
@@ -375,14 +377,18 @@ ruleset sof: 0..FLOWS; go: boolean; pop: 0..QUEUES; cmd: 0..8; decide: boolean d
       released[append_h] := true;
     end;
 
-    -- fences as frames still to leave
-    for q: queue_t do
-      if load[q] then
-        fence_left[q] := start_len[q] - gone[q];
-      elsif fence_left[q] > gone[q] then
-        fence_left[q] := fence_left[q] - gone[q];
-      else
-        fence_left[q] := 0;
+    -- fences of each hold as frames still to leave
+    for h: hold_idx_t do
+      for q: queue_t do
+        if was_drain_q & was_state[h] = H_ACTIVE then
+          hold[h].left[q] := hold[h].fence[q] ? start_len[q] - gone[q] : 0;
+        elsif was_state[h] = H_FENCED then
+          if hold[h].left[q] > gone[q] then
+            hold[h].left[q] := hold[h].left[q] - gone[q];
+          else
+            hold[h].left[q] := 0;
+          end;
+        end;
       end;
     end;
 
@@ -568,7 +574,6 @@ ruleset f0: queue_t; p1: queue_t do
       queue[q].n := 0;
       undefine queue[q].at;
       enable[q] := true;
-      fence_left[q] := 0;
     end;
     for h: hold_idx_t do
       side[h].n := 0;
