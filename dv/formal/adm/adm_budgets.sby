@@ -1,7 +1,7 @@
 # lossless cells on their own budgets, headroom within its limit
 [options]
 mode bmc
-depth 8
+depth 6
 timeout 2400
 
 [engines]

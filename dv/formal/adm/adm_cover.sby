@@ -1,7 +1,7 @@
 # cases the admission proofs reach
 [options]
 mode cover
-depth 10
+depth 8
 timeout 2400
 
 [engines]

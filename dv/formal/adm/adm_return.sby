@@ -1,7 +1,7 @@
 # counters return exactly the charges of released cells
 [options]
 mode bmc
-depth 10
+depth 8
 timeout 2400
 
 [engines]

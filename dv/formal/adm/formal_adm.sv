@@ -34,7 +34,10 @@ module formal_adm
     input logic [NUM_RGROUPS-1:0][ LIMIT_W-1:0] resv_i,
     input logic [NUM_RGROUPS-1:0][  POOL_W-1:0] resv_pool_i,
     input logic [     NUM_PP-1:0][ LIMIT_W-1:0] headroom_i,
-    input logic [  NUM_POOLS-1:0][ LIMIT_W+1:0] pool_size_i
+    input logic [  NUM_POOLS-1:0][ LIMIT_W+1:0] pool_size_i,
+    // port-priority and queue whose counters the proofs compare, any of them
+    input logic [       PP_W-1:0]               watch_pp_i,
+    input logic [    QUEUE_W-1:0]               watch_queue_i
 );
 
   // stimulus
@@ -74,6 +77,8 @@ module formal_adm
   lub_cell_hdr_t  [   NUM_DIRS-1:0]                stall_hdr_q;
   lub_cls_res_t   [   NUM_DIRS-1:0]                stall_res_q;
   logic           [  NUM_PRIOS-1:0]                lossless_q;
+  logic           [       PP_W-1:0]                watch_pp_q;
+  logic           [    QUEUE_W-1:0]                watch_queue_q;
   lub_partition_t                                  part_q;
   logic                                            started_q;
 
@@ -219,11 +224,13 @@ module formal_adm
   end
 
   always_ff @(posedge clk_i) begin
-    charge_q    <= charge_d;
-    stall_hdr_q <= {in_cell[1].hdr, in_cell[0].hdr};
-    stall_res_q <= in_res;
-    lossless_q  <= lossless_i;
-    part_q      <= part;
+    charge_q      <= charge_d;
+    stall_hdr_q   <= {in_cell[1].hdr, in_cell[0].hdr};
+    stall_res_q   <= in_res;
+    lossless_q    <= lossless_i;
+    watch_pp_q    <= watch_pp_i;
+    watch_queue_q <= watch_queue_i;
+    part_q        <= part;
   end
 
   // shadow counts
@@ -254,6 +261,28 @@ module formal_adm
         end
       end
     end
+  end
+
+  // the same counts for the watched port-priority and queue
+  lub_cnt_t watch_pp_cells;
+  lub_cnt_t watch_pp_headroom;
+  lub_cnt_t watch_queue_cells;
+  logic watch_in_range;
+
+  always_comb begin
+    watch_pp_cells = '0;
+    watch_pp_headroom = '0;
+    watch_queue_cells = '0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      if (held_q[s] && (PP_W'({charge_q[s].acct.in_port, charge_q[s].acct.cls}) == watch_pp_i)) begin
+        watch_pp_cells += lub_cnt_t'(charge_q[s].acct.lossless);
+        watch_pp_headroom += lub_cnt_t'(charge_q[s].budget == BUDGET_HEADROOM);
+      end
+      if (held_q[s] && (charge_q[s].acct.queue == watch_queue_i)) begin
+        watch_queue_cells += 1'b1;
+      end
+    end
+    watch_in_range = (32'(watch_pp_i) < NUM_PP) && (32'(watch_queue_i) < NUM_QUEUES);
   end
 
   // the partition's limits
@@ -310,10 +339,11 @@ module formal_adm
         env_release &= !(rel_valid_i[r] && rel_valid_i[o] && (rel_slot_i[r] == rel_slot_i[o]));
       end
     end
-    env_config = !started_q || ((lossless_i == lossless_q) && (part == part_q));
+    env_config = !started_q || ((lossless_i == lossless_q) && (part == part_q)
+        && (watch_pp_i == watch_pp_q) && (watch_queue_i == watch_queue_q));
   end
 
-  // properties
+  // properties, on the watched port-priority and queue, which can be any of them
   logic prop_lossless_budget;
   logic prop_headroom_limit;
   logic prop_share;
@@ -327,20 +357,13 @@ module formal_adm
         prop_lossless_budget &= ev[d].charge.budget inside {BUDGET_QMIN, BUDGET_RESV, BUDGET_HEADROOM};
       end
     end
-    prop_headroom_limit = 1'b1;
-    prop_share = 1'b1;
-    for (int p = 0; p < int'(NUM_PP); p++) begin
-      prop_headroom_limit &= pp_headroom[p] <= lub_cnt_t'(headroom_i[p]);
-      prop_share &= 32'(pp_cells[p]) <= share_limit + 32'(headroom_i[p]);
-    end
-    prop_charged  = (charged_cells == shadow_held);
-    prop_returned = (headroom_used == shadow_headroom_total);
-    for (int p = 0; p < int'(NUM_PP); p++) begin
-      prop_returned &= (pp_cells[p] == shadow_pp[p]) && (pp_headroom[p] == shadow_headroom[p]);
-    end
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
-      prop_returned &= (queue_cells[q] == shadow_queue[q]);
-    end
+    prop_headroom_limit = pp_headroom[watch_pp_i] <= lub_cnt_t'(headroom_i[watch_pp_i]);
+    prop_share = 32'(pp_cells[watch_pp_i]) <= share_limit + 32'(headroom_i[watch_pp_i]);
+    prop_charged = (charged_cells == shadow_held);
+    prop_returned = (headroom_used == shadow_headroom_total)
+        && (pp_cells[watch_pp_i] == watch_pp_cells)
+        && (pp_headroom[watch_pp_i] == watch_pp_headroom)
+        && (queue_cells[watch_queue_i] == watch_queue_cells);
   end
 
 `ifdef FORMAL
@@ -357,6 +380,7 @@ module formal_adm
       assume (env_alloc);
       assume (env_release);
       assume (env_config);
+      assume (watch_in_range);
 `ifdef CHECK_BUDGETS
       assert (prop_lossless_budget);
       assert (prop_headroom_limit);
@@ -370,7 +394,7 @@ module formal_adm
 `endif
 `ifdef CHECK_COVER
       cover ((32'(quiet_q) >= QUIET) && (headroom_used > 1));
-      cover ((32'(quiet_q) >= QUIET) && (shadow_pp != '0) && (shadow_held > 2));
+      cover ((32'(quiet_q) >= QUIET) && (watch_pp_cells > 1) && (shadow_held > 2));
       cover (rel_valid_i != '0 && rel_charge[0].budget == BUDGET_HEADROOM);
 `endif
     end

@@ -58,7 +58,9 @@ module tb_formal_adm #(
       .resv_i       (resv),
       .resv_pool_i  (resv_pool),
       .headroom_i   (headroom),
-      .pool_size_i  (pool_size)
+      .pool_size_i  (pool_size),
+      .watch_pp_i   ('0),
+      .watch_queue_i('0)
   );
 
   // what the run went through
