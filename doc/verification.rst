@@ -355,6 +355,12 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - In recfg_random a PCP hold (port 8, PCP 0) was seen standing for 30,000 cycles or more after the testbench had estimated its end, so the test accepts HOLD_PENDING for a flow entry of a port whose PCP hold it saw end. Whether the hold lasts too long or the estimate is early is not known.
      - Open. The testbench does not see the fence of a hold.
    * - \-
+     - The queue-manager proofs leave out multicast copies, remap holds and side lists, so that no cell sits on two lists, that the free, queued, in-flight and multicast-held cells add up to the cell count, and that a multicast cell is freed on its last read are not proved.
+     - Not built yet.
+   * - \-
+     - The admission proofs are bounded to 6 and 8 cycles at full size with the partition carve abstracted. Runs to 8 and 10 cycles were stopped undecided after 10 to 15 minutes.
+     - The unit has no parameter to shrink its 80 queues and port-priorities, and each further cycle makes the solver much slower.
+   * - \-
      - recfg_refusals stops making progress under Verilator after its third round of a staging command followed at once by a commit (no output for 300 s), while it passes on the simulator, so make coverage leaves it out.
      - Open. STAGING is reached only by timing, and the race may resolve differently under Verilator in a way the test does not handle.
    * - \-
