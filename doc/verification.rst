@@ -282,12 +282,12 @@ The hardest units have testbenches of their own, each with an independent model 
 Formal proofs
 -------------
 
-``make formal`` proves the allocator and the queue manager at 16 cells with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_qm, formal_qm_paced). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_qm, formal_qm_paced). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
 
 Protocol models
 ---------------
 
-``make model`` runs two Murphi models of the epoch commit and the remap holds with Rumur, outside CI. One interleaves the messages of the protocol freely, and the other steps the reconfiguration pipeline cycle by cycle. Both have one ingress port, two queues, two flows, two frames, two holds and an epoch counter modulo 4, and check ownership, data, per-flow order and deadlock. Their contents, what they leave out and their run times are described beside them in dv/protocol.
+``make model`` runs two Murphi models of the epoch commit and the remap holds with Rumur, outside CI. One interleaves the messages of the protocol freely, and the other steps the reconfiguration pipeline cycle by cycle. Both have one ingress port, two queues, two flows, two frames, two holds and an epoch counter modulo 4, select the design as built, refuse a commit with HOLD_PENDING also when a logged PCP entry belongs to a port one of whose flow entries has a hold, and check ownership, data, per-flow order and deadlock. Their contents, what they leave out and their run times are described beside them in dv/protocol.
 
 The models found four reorders in the design as it was then built, each of which is now a top-level test and is fixed in the design and the specification.
 
@@ -364,6 +364,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - The removal of a flow entry gets no hold when the PCP entries of the flow's port name more than one destination, so the flow's order across that commit is not kept.
      - A hold has one new destination, and the log row of a removal does not name the PCP of the flow's frames.
+     - A remap whose new destination reaches several queues (a multicast group, or a removed flow entry whose port's PCP table reaches several queues or a multicast group) gets no hold, so the flow's order across that commit is not kept.
+     - The queue manager appends a side list to one queue only.
    * - \-
      - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
      - The read engine accepts one selection per direction per cycle. mcast_residence_8 sees the 7-cycle spread and still passes with 17 cycles to spare.
@@ -423,8 +425,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - recfg_random accepts HOLD_PENDING for a flow entry of a port whose PCP hold the testbench has seen end, which would hide a hold that outlives its fences. In runs with the holds' states, fences and queue counts traced (seed 47 with 500 and 1,000 operations, seed 48 with 500), holds of up to 69,000 cycles were seen, each waiting while an unpaused round-robin queue of an oversubscribed RU port sent the frames of other flows counted by its fence, the testbench never estimated the end of a hold before the design released it, and the allowance was never used.
      - The allowance stays until the reference model predicts HOLD_PENDING from the specification.
    * - \-
-     - The protocol models still select, by their constants, the design as it was before the fixes of their four faults. Runs with the fixed values took over five minutes on two cores (the pipeline model passed in 501 s), and the liveness proof of the message model did not finish.
-     - The models are not yet cut down to run within five minutes at the fixed values.
+     - The queue-manager proofs leave out multicast copies, remap holds and side lists, so that no cell sits on two lists, that the free, queued, in-flight and multicast-held cells add up to the cell count, and that a multicast cell is freed on its last read are not proved.
+     - Not built yet.
+   * - \-
+     - The admission proofs are bounded to 6 and 8 cycles at full size with the partition carve abstracted. Runs to 8 and 10 cycles were stopped undecided after 10 to 15 minutes.
+     - The unit has no parameter to shrink its 80 queues and port-priorities, and each further cycle makes the solver much slower.
    * - \-
      - recfg_refusals stops making progress under Verilator after its third round of a staging command followed at once by a commit (no output for 300 s), while it passes on the simulator, so make coverage leaves it out.
      - Open. STAGING is reached only by timing, and the race may resolve differently under Verilator in a way the test does not handle.
