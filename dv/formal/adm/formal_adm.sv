@@ -173,6 +173,9 @@ module formal_adm
       .port_enable_i      ('1),
       .queue_enable_i     ('1),
       .mc_groups_i        ('0),
+      .copy_cfg_i         ({NUM_RU{copy_cfg_reset()}}),
+      .copy_rel_valid_i   ('0),
+      .copy_rel_i         ('0),
       .part_target_i      (part),
       .part_load_i        (1'b0),
       .part_pending_o     (part_pending),
@@ -185,6 +188,10 @@ module formal_adm
       .pp_cells_o         (pp_cells),
       .pp_headroom_o      (pp_headroom),
       .charged_cells_o    (charged_cells),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .mc_cells_o         (),
+      .copy_status_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .lossless_drop_o    (lossless_drop)
   );
 
