@@ -137,6 +137,8 @@ Merge FIFO depth
 
 An RU port closes a cell every 16 beats, and a 129-byte frame closes its second cell one beat after its first. Eight RU ports that end 129-byte frames in the same cycles therefore close 16 cells in two cycles, and the merge, which passes one cell per cycle, takes the last of them 15 cycles later. Each port has at most two cells waiting in that case, plus one for a write held for a cycle in the buffer and one for a stalled lookup, so the FIFOs hold four cells. A DU port closes a cell at most every other cycle, and two DU ports at line rate need 0.49 cells per cycle, so four cells also suffice there.
 
+A cell of 1,124 bits is kept in two register arrays, one for its 1,024 data bits and one for its 100 header bits, which are pushed and popped together. Four cells thus take 4,096 bits of data array and 400 bits of header array, and neither crosses the 4,096-bit line above which arrays are RAM macros. Three whole cells would also fit under the line, but would leave no room for the held write or the stalled lookup of the worst case above.
+
 Throughput
 ----------
 

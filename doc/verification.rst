@@ -325,9 +325,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -421.8 ps at the slow corner over 7,052 failing endpoints, worst from the hold release to the queue counts of the downlink queue manager, then admission accounting, the queue byte counters and the shaper sums. The layout estimate of the synthesis tool meets the clock by 94.9 ps. The full design is not laid out.
      - These paths are not yet pipelined. Two attempts were made, the second of which registered the pause inputs and the buffer bank ports.
    * - \-
-     - The merge FIFOs, four cells of 1,124 bits (4,496 bits, ten copies), are registers although above the 4,096-bit line for RAMs.
-     - They are flop FIFOs outside the RAM wrappers. The synthesis memory limit is set to 4,496 bits so that any other larger array stops synthesis.
-   * - \-
      - The layout of lub_cls (make pnr) does not route: 1,115 faults and unrouted nets at the M4 pins of the register-file macros. An earlier routed netlist of the unit held -302 ps of hold slack at the WC corner on paths from input ports.
      - Pin access of the platform's register-file macros, and input delays counted from the ideal clock in a unit laid out alone. Two attempts were made.
    * - \-

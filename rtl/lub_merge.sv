@@ -31,24 +31,53 @@ module lub_merge
   lub_cell_t out_cell_q;
 
   // per-port cell fifos
+  // data and header are kept apart so that each array stays within the 4,096 bits past which
+  // arrays go to RAM macros, and four data words are exactly that
   for (genvar p = 0; p < NUM_IN; p++) begin : g_port
+    logic push;
+    logic hdr_full;
+    logic hdr_empty;
+    logic [COUNT_W-1:0] hdr_count;
+
+    assign push = in_valid_i[p] && !fifo_full[p];
+
     lub_fifo #(
         .DEPTH(FIFO_DEPTH),
-        .WIDTH($bits(lub_cell_t))
-    ) u_fifo (
+        .WIDTH(CELL_W)
+    ) u_data_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .push_i     (in_valid_i[p] && !fifo_full[p]),
-        .push_data_i(in_cell_i[p]),
+        .push_i     (push),
+        .push_data_i(in_cell_i[p].data),
         .full_o     (fifo_full[p]),
         .pop_i      (fifo_pop[p]),
-        .pop_data_o (fifo_head[p]),
+        .pop_data_o (fifo_head[p].data),
         .empty_o    (fifo_empty[p]),
         .count_o    (fifo_count[p])
     );
 
+    lub_fifo #(
+        .DEPTH(FIFO_DEPTH),
+        .WIDTH($bits(lub_cell_hdr_t))
+    ) u_hdr_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .push_i     (push),
+        .push_data_i(in_cell_i[p].hdr),
+        .full_o     (hdr_full),
+        .pop_i      (fifo_pop[p]),
+        .pop_data_o (fifo_head[p].hdr),
+        .empty_o    (hdr_empty),
+        .count_o    (hdr_count)
+    );
+
     assign in_ready_o[p] = !fifo_full[p];
+
+    `LUB_ASSERT(
+        HdrFifoInStep,
+        hdr_count == fifo_count[p] && hdr_full == fifo_full[p] && hdr_empty == fifo_empty[p])
   end
 
   // one cell per cycle by round robin
