@@ -54,9 +54,8 @@ foreach parameter $parameters {
 read_rtl -top $top
 read_rtl -define LUB_RAM_MACROS
 
-# the RAM wrappers map arrays over 4096 bits to the macros; the merge FIFOs of four 1124-bit
-# cells stay registers
-set_memory_limit 4496
+# the RAM wrappers map arrays over 4096 bits to the macros; any other such array stops the run
+set_memory_limit 4096
 read_list $file_list
 set_reset_inputs {rst_ni presetn_i}
 read_sdc $sdc

@@ -19,7 +19,8 @@ elab-%:
 
 # synthesis of the full-size default build at the slow corner, outside CI
 SYNTH_DIR := $(BUILD)/synth
-SYNTH = NUM_CORES=$$(nproc) gatesyn tools/synth.tcl
+NUM_CORES ?= $(shell nproc)
+SYNTH = NUM_CORES=$(NUM_CORES) gatesyn tools/synth.tcl
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
@@ -33,7 +34,7 @@ PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$(PNR_UNIT) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(PNR_UNIT).v) \
-  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc)
+  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(NUM_CORES)
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_DIR)/synth
