@@ -322,7 +322,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Flushed multicast copies are counted only in cycles without a release, so under sustained full-rate reads a drain's cell return can be delayed.
      - The read-count memory has one read-modify-write port.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -421.8 ps at the slow corner over 7,052 failing endpoints, worst from the hold release to the queue counts of the downlink queue manager, then admission accounting, the queue byte counters and the shaper sums. The layout estimate of the synthesis tool meets the clock by 94.9 ps. The full design is not laid out.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -234.9 ps at the slow corner over 5,015 failing endpoints, worst from the downlink queue counts to the downlink egress, then the DU receive keep decode, the shaper sums, the queue byte counters and admission accounting. The layout estimate of the synthesis tool meets the clock by 77 ps. The full design is not laid out.
      - These paths are not yet pipelined. Two attempts were made, the second of which registered the pause inputs and the buffer bank ports.
    * - \-
      - The layout of lub_cls (make pnr) does not route: 1,115 faults and unrouted nets at the M4 pins of the register-file macros. An earlier routed netlist of the unit held -302 ps of hold slack at the WC corner on paths from input ports.
