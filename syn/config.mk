@@ -23,3 +23,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.60
 export SKIP_INCREMENTAL_REPAIR ?= 1
+
+# macro pins on the M4 and M5 tracks
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_align.tcl

@@ -16,13 +16,18 @@ set core_period 2500
 set apb_period 2500
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 
+# port delays count from virtual clocks of the same periods, which a layout may give the latency of
+# its clock tree, as the registers of the neighbouring units see it
+create_clock -name core_io -period $core_period
+
 # a unit laid out alone has the core clock only
 set apb_clock_port [ports_matching [all_inputs] pclk_i]
 if {[llength $apb_clock_port] > 0} {
   create_clock -name apb_clk -period $apb_period $apb_clock_port
+  create_clock -name apb_io -period $apb_period
 
   # the two domains meet only through synchronizer wrappers
-  set_clock_groups -asynchronous -group core_clk -group apb_clk
+  set_clock_groups -asynchronous -group {core_clk core_io} -group {apb_clk apb_io}
 }
 set_clock_uncertainty 50 [all_clocks]
 
@@ -40,15 +45,15 @@ foreach port [all_outputs] {
   if {$port ni $apb_outputs} { lappend core_outputs $port }
 }
 
-set_input_delay -max [expr {0.3 * $core_period}] -clock core_clk $core_inputs
-set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $core_inputs
-set_output_delay -max [expr {0.3 * $core_period}] -clock core_clk $core_outputs
-set_output_delay -min 0 -clock core_clk $core_outputs
+set_input_delay -max [expr {0.3 * $core_period}] -clock core_io $core_inputs
+set_input_delay -min [expr {0.05 * $core_period}] -clock core_io $core_inputs
+set_output_delay -max [expr {0.3 * $core_period}] -clock core_io $core_outputs
+set_output_delay -min 0 -clock core_io $core_outputs
 if {[llength $apb_clock_port] > 0} {
-  set_input_delay -max [expr {0.3 * $apb_period}] -clock apb_clk $apb_inputs
-  set_input_delay -min [expr {0.05 * $apb_period}] -clock apb_clk $apb_inputs
-  set_output_delay -max [expr {0.3 * $apb_period}] -clock apb_clk $apb_outputs
-  set_output_delay -min 0 -clock apb_clk $apb_outputs
+  set_input_delay -max [expr {0.3 * $apb_period}] -clock apb_io $apb_inputs
+  set_input_delay -min [expr {0.05 * $apb_period}] -clock apb_io $apb_inputs
+  set_output_delay -max [expr {0.3 * $apb_period}] -clock apb_io $apb_outputs
+  set_output_delay -min 0 -clock apb_io $apb_outputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+"""Print the figures of each unit's layout from the reports of make pnr."""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+def blocks(text):
+    found = {}
+    for match in re.finditer(r"^begin (.+?)\n(.*?)^end \1$", text, re.M | re.S):
+        found[match.group(1)] = match.group(2)
+    return found
+
+
+def worst_slack(block):
+    # rows of the end format: endpoint, required, arrival, slack
+    slacks = []
+    for line in block.splitlines():
+        words = [word for word in line.split() if word not in ("(VIOLATED)", "(MET)")]
+        try:
+            numbers = [float(word) for word in words[-3:]]
+        except ValueError:
+            continue
+        if len(words) >= 4:
+            slacks.append(numbers[-1])
+    if slacks:
+        return f"{min(slacks):.1f}"
+    if "No paths found" in block:
+        return "no path"
+    return None
+
+
+def route_faults(unit_dir, unit):
+    report = unit_dir / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt"
+    if report.exists():
+        return str(len(re.findall(r"^\s*violation type", report.read_text(), re.M)))
+    log = unit_dir / "flow.log"
+    if log.exists():
+        counts = re.findall(r"Number of violations = (\d+)", log.read_text())
+        if counts:
+            return counts[-1]
+    return None
+
+
+def unit_row(pnr_dir, unit):
+    unit_dir = pnr_dir / unit
+    corners_log = unit_dir / "corners.log"
+    row = {"unit": unit}
+    found = blocks(corners_log.read_text()) if corners_log.exists() else {}
+    for corner in CORNERS:
+        for check in CHECKS:
+            row[f"{corner} {check}"] = worst_slack(found.get(f"corner {corner} {check}", ""))
+    area = re.search(r"Design area ([\d.]+) \S+ ([\d.]+)% utilization", found.get("area", ""))
+    row["area"] = area.group(1) if area else None
+    row["utilization"] = f"{area.group(2)} %" if area else None
+    row["route faults"] = route_faults(unit_dir, unit)
+    if corners_log.exists() and "parasitics estimated" in corners_log.read_text():
+        row["parasitics"] = "estimated"
+    elif found:
+        row["parasitics"] = "extracted"
+    else:
+        row["parasitics"] = None
+    return row
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py PNR_DIR UNIT ..")
+    pnr_dir = Path(sys.argv[1])
+    columns = ["unit"] + [f"{c} {k}" for c in CORNERS for k in CHECKS]
+    columns += ["area", "utilization", "route faults", "parasitics"]
+    rows = [unit_row(pnr_dir, unit) for unit in sys.argv[2:]]
+    widths = [max(len(column), *(len(row[column] or "missing") for row in rows)) for column in columns]
+    print("  ".join(column.ljust(width) for column, width in zip(columns, widths)))
+    complete = True
+    for row in rows:
+        print("  ".join((row[column] or "missing").ljust(width) for column, width in zip(columns, widths)))
+        complete = complete and all(row[column] is not None for column in columns)
+    print("slack in ps, area in um2 (cells and macros, fillers aside)")
+    if not complete:
+        print("pnr report: a figure is missing, so a layout or its report did not run to the end")
+    sys.exit(0 if complete else 1)
+
+
+if __name__ == "__main__":
+    main()
