@@ -28,27 +28,34 @@ synth:
 	@! grep '^Warning: \[SDC-' $(SYNTH_DIR)/synth.log || { echo "synth: the constraints do not fit the design"; exit 1; }
 	@cat $(SYNTH_DIR)/$(TOP).results.txt
 
-# layout of one unit through the stock flow, with the router in place of openroad, outside CI
-PNR_UNIT ?= lub_cls
-PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$(PNR_UNIT) \
-  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(PNR_UNIT).v) \
-  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(NUM_CORES)
+# layout of each unit through the stock flow, with the router in place of openroad, smallest first,
+# outside CI; the port delays follow the clock tree of the unit from the floorplan on
+PNR_UNITS ?= lub_sched lub_rx lub_alloc lub_cls lub_tx lub_adm lub_merge lub_buf lub_recfg lub_csr lub_qm
+pnr_dir = $(BUILD)/pnr/$(1)
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(call pnr_dir,$(1))) DESIGN_NAME=$(1) \
+  SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$(1))/synth/$(1).v) \
+  OPENROAD_EXE=$$(command -v laypnr) POST_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) \
+  NUM_CORES=$(NUM_CORES)
 pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/results.txt || status=1; \
+	exit $$status
+
+pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(PNR_DIR)/synth
-	$(SYNTH) $(PNR_UNIT) $(lub_FILES) syn/$(TOP).sdc $(PNR_DIR)/synth $(lub_PARAMS) 2>&1 \
-	  | tee $(PNR_DIR)/synth/synth.log
-	@! grep '^Warning: \[SDC-' $(PNR_DIR)/synth/synth.log || { echo "pnr: the constraints do not fit $(PNR_UNIT)"; exit 1; }
+	@rm -rf $(call pnr_dir,$*)
+	@mkdir -p $(call pnr_dir,$*)/synth
+	@$(SYNTH) $* $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(lub_PARAMS) \
+	  > $(call pnr_dir,$*)/synth/synth.log 2>&1 || { echo "pnr $*: synthesis failed"; exit 1; }
+	@! grep '^Warning: \[SDC-' $(call pnr_dir,$*)/synth/synth.log || { echo "pnr $*: the constraints do not fit"; exit 1; }
 	@status=passed; \
-	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || status=failed; \
-	$(PNR_FLOW) RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=corners run > $(PNR_DIR)/corners.log 2>&1 \
-	  || status=failed; \
-	! grep -h -E '^(\[ERROR|\[WARNING DRT-9910|Error:)' $(PNR_DIR)/flow.log || status=failed; \
-	grep -h 'Number of violations' $(PNR_DIR)/flow.log | tail -n 1; \
-	sed -n '/^corner /,$$p' $(PNR_DIR)/corners.log; \
-	echo "pnr $(PNR_UNIT): $$status, logs in $(PNR_DIR)"; test $$status = passed
+	$(call pnr_flow,$*) finish > $(call pnr_dir,$*)/flow.log 2>&1 || status=failed; \
+	$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=corners run \
+	  > $(call pnr_dir,$*)/corners.log 2>&1 || status=failed; \
+	! grep -h -E '^(\[ERROR|\[WARNING DRT-9910|Error:)' $(call pnr_dir,$*)/flow.log || status=failed; \
+	echo "pnr $*: $$status, logs in $(call pnr_dir,$*)"; test $$status = passed
 
 # the tools that CI runs
 tools-check:
