@@ -59,7 +59,12 @@ set_memory_limit 4096
 read_list $file_list
 set_reset_inputs {rst_ni presetn_i}
 read_sdc $sdc
-synthesize -effort medium
+# inner stages for the equivalence check
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -effort medium -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize -effort medium
+}
 
 file mkdir $out_dir
 report_results > $out_dir/$top.results.txt

@@ -57,6 +57,20 @@ pnr-%:
 	! grep -h -E '^(\[ERROR|\[WARNING DRT-9910|Error:)' $(call pnr_dir,$*)/flow.log || status=failed; \
 	echo "pnr $*: $$status, logs in $(call pnr_dir,$*)"; test $$status = passed
 
+# equivalence of each unit's netlist with its source, one job for each set of parameters in the
+# default build, outside CI
+EQCHECK_JOBS := merge_ul:lub_merge merge_dl:lub_merge:NUM_IN=2 rx_ru:lub_rx rx_du:lub_rx:DATA_W=512,PORT=8 \
+  sched:lub_sched alloc:lub_alloc recfg:lub_recfg buf:lub_buf cls:lub_cls adm:lub_adm tx_ul:lub_tx \
+  tx_dl:lub_tx:NUM_OUT=8,DATA_W=64,QUEUE_BASE=0,FIFO_CELLS=2 csr:lub_csr qm_ul:lub_qm \
+  qm_dl:lub_qm:NUM_OUT=8,QUEUE_BASE=0,MCAST_EN=1
+EQCHECK_THREADS ?= 4
+EQCHECK_PARALLEL ?= 1
+eqcheck:
+	@test -n "$(FLOW_HOME)" || { echo "eqcheck: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/eqcheck
+	@EQCHECK_THREADS=$(EQCHECK_THREADS) EQCHECK_PARALLEL=$(EQCHECK_PARALLEL) tools/eqcheck.sh $(BUILD)/eqcheck $(EQCHECK_JOBS) \
+	  | tee $(BUILD)/eqcheck/results.txt
+
 # the tools that CI runs
 tools-check:
 	@for tool in poppy gatesyn; do \
