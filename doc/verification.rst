@@ -325,11 +325,17 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -234.9 ps at the slow corner over 5,015 failing endpoints, worst from the downlink queue counts to the downlink egress, then the DU receive keep decode, the shaper sums, the queue byte counters and admission accounting. The layout estimate of the synthesis tool meets the clock by 77 ps. The full design is not laid out.
      - These paths are not yet pipelined. Two attempts were made, the second of which registered the pause inputs and the buffer bank ports.
    * - \-
-     - The layout of lub_cls (make pnr) does not route: 1,115 faults and unrouted nets at the M4 pins of the register-file macros. An earlier routed netlist of the unit held -302 ps of hold slack at the WC corner on paths from input ports.
-     - Pin access of the platform's register-file macros, and input delays counted from the ideal clock in a unit laid out alone. Two attempts were made.
+     - The layout of lub_cls (make pnr) does not route: the router still had 2,798 faults after 11 rounds, 2,289 of them metal spacing on M4, the pin layer of the register-file macros, with the macro pins on tracks. By global-route estimates it misses WC setup by 2.9 ps, WC hold by 56.8 ps on paths from input ports after 13,394 hold buffers, and BC hold by 134.4 ps on output ports.
+     - Pin access and congestion around the register-file macros, which the macro placer sets back to back. One full attempt was made with the present settings; the run was stopped in routing for lack of time.
    * - \-
-     - Equivalence of a netlist with its RTL has been proved for lub_cls only, by hand, and has no make target.
-     - Not built yet.
+     - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 65.6 ps) and input ports are padded for WC hold beyond need.
+     - The router gives a virtual clock one latency across corners, and the constraints cannot set one per corner.
+   * - \-
+     - Only lub_sched, lub_rx and lub_cls have been laid out (make pnr). lub_alloc, lub_tx, lub_adm, lub_merge, lub_buf, lub_recfg, lub_csr and lub_qm have not.
+     - A layout takes tens of minutes per unit, and there was no time.
+   * - \-
+     - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
+     - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
    * - \-
      - The time of make coverage on two cores is not shown. With two jobs on a loaded eight-core machine it took about 25 minutes.
      - The two builds of the top-level testbench under Verilator take about half of it.
