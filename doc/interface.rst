@@ -255,7 +255,7 @@ Flow control
 
 Each lossless ingress port-priority keeps its occupancy (lossless cells charged and not yet returned). Its cell state is set when the occupancy reaches the XOFF threshold of PP_THRESH or when any of its cells is charged to headroom. It is cleared when the occupancy is below the XON threshold and its headroom charge is zero. Between the two it keeps its value.
 
-A port-priority of a DU port also has a copy state for its multicast copies. The copy state is set when one of its copies is charged to the copy headroom of a member port (see Multicast). It is cleared when none of its copies is held in copy headroom on any port and its lossless copies held on all ports (PP_COPIES) are below the XON threshold of PP_THRESH, read as a number of copies. Between the two it keeps its value. The copy state of an RU port-priority is always clear.
+A port-priority of a DU port also has a copy state for its multicast copies. The copy state is set when its lossless copies held on all RU ports (PP_COPIES) reach the XOFF threshold of PP_THRESH, read as a number of copies, or when one of its copies is charged to the copy headroom of a member port (see Multicast). It is cleared when none of its copies is held in copy headroom on any port and its lossless copies held on all ports (PP_COPIES) are below the XON threshold of PP_THRESH, read as a number of copies. Between the two it keeps its value. The copy state of an RU port-priority is always clear.
 
 The XOFF output bit of a port-priority is high while its cell state or its copy state is set. XOFF follows a charge about two cycles after the cell or copy is decided. XOFF can change in the middle of a frame. The link partner finishes the frame it is sending, and the headroom absorbs it. A disabled port holds its XOFF outputs low.
 
@@ -307,7 +307,7 @@ Copy budgets
 
 Each RU port has 1,024 copy descriptors and admits copies against budgets counted in copies. The budgets of port p are the copy reservation COPY_RESV[p] and the copy headroom COPY_HEADROOM[p], which take lossless copies, and the lossy copy threshold COPY_LOSSY[p]. They are plain registers and take effect at once. A value below the copies already held refuses new copies until the count falls below it, and removes no copy.
 
-The copies of a frame are decided at its first cell, one member at a time and independently of each other, against the counts of that member port. A copy is lossless when the frame's class is lossless at its first cell.
+The copies of a frame are decided at its first cell, one member at a time and independently of each other, against the counts of that member port. A copy is lossless when the frame's class is lossless at its first cell. The copies of a port outside copy headroom, O, are those charged to its copy reservation and its lossy copies. A copy is charged outside copy headroom only while O + COPY_HEADROOM is below 1,024, so that the descriptors left free always cover the copy headroom not yet taken.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +320,7 @@ The copies of a frame are decided at its first cell, one member at a time and in
      - refused when the port already holds 1,024 copies
    * - 2
      - lossless
-     - charged to the copy reservation when the port's copies charged to it are fewer than COPY_RESV
+     - charged to the copy reservation when the port's copies charged to it are fewer than COPY_RESV and O + COPY_HEADROOM < 1,024
    * - 3
      - lossless
      - charged to the copy headroom when the port's copies charged to it are fewer than COPY_HEADROOM
@@ -329,13 +329,15 @@ The copies of a frame are decided at its first cell, one member at a time and in
      - refused
    * - 5
      - lossy
-     - charged to the lossy copies when the port's lossy copies are fewer than COPY_LOSSY, and refused otherwise
+     - charged to the lossy copies when the port's lossy copies are fewer than COPY_LOSSY and O + COPY_HEADROOM < 1,024, and refused otherwise
 
 A refused copy adds one to COPY_DROPS of its port, and a refused lossless copy sets IRQ_STATUS.LOSSLESS_DROP. The frame goes on to the members whose copies were accepted. When no copy is accepted, the frame is dropped at its first cell, counted in RX_DROPS, and names no queue. The copies are decided before the first cell is charged. When that cell finds no cell budget, the frame is dropped and its accepted copies are not taken. No copy is decided for a frame that is dropped at classification, or for a bad frame that ends in its first cell.
 
 A copy holds its budget from its first cell until it is taken from its queue for sending (selected, whether it is then sent or returned unsent), until it is flushed, or until its frame is dropped after its first cell. A copy's descriptor is free by then, so the copies held by a port never exceed its 1,024 descriptors. A return reaches admission a few cycles after the event, and a model must accept a copy decided against the counts of any of the last few cycles, as for cells.
 
-Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the headroom are always available to lossless copies. No error is reported when the sum is larger. Then the rule of order 1 can refuse a lossless copy within its reservation or headroom, because lossy copies hold the descriptors. The reset values (1,024, 0 and 1,024) are such a case, under which lossless and lossy copies share the 1,024 descriptors of a port as they arrive and no copy reaches copy headroom.
+By these rules a lossless copy is refused only when the port's copy headroom is full or the port holds 1,024 copies. The second case with copy headroom unused arises only after COPY_HEADROOM is raised while fewer descriptors than the increase are free. Otherwise, when COPY_HEADROOM is above zero, a port refuses a lossless copy only while its copy headroom is full, and so while the copy state of each port-priority with a copy in that headroom is set.
+
+Software keeps COPY_RESV + COPY_HEADROOM + COPY_LOSSY of each port at or below 1,024, so that the reservation and the copy headroom are always available to lossless copies. While the sum is at most 1,024 and each count is within its budget, the condition on O never refuses a copy that its budget has room for. A larger sum, or a budget lowered below its count, lets lossy copies hold descriptors that the reservation counts on, and both arise for a while when the budgets are rewritten one register at a time. No error is reported. The lossless copies that the condition on O keeps out of the reservation then go to copy headroom. For example, port 0 has COPY_RESV 100, COPY_HEADROOM 100 and COPY_LOSSY 824, and holds 824 lossy and 50 lossless copies when software writes COPY_LOSSY 324 and then COPY_RESV 600. Of the next lossless copies, 50 are charged to the reservation, the next 100 to copy headroom, which raises XOFF, and the rest are refused until copies are returned. The reset values are 512, 256 and 256.
 
 COPY_USED and COPY_LOSSY_USED show the copies held by each port, and PP_COPIES the lossless copies of each DU port-priority.
 
@@ -362,7 +364,7 @@ Wait, for example ``wait 7``:
 
 #. Read APPLIED_EPOCH until it is 7 or later in serial-number order on 16 bits. Instead of polling, software can enable IRQ_STATUS.COMMIT_APPLIED and wait for the interrupt.
 
-To drain a radio port p, software writes PORT_ENABLE with bit p clear, commits with bit p in the mask, waits, and then reads zero in QUEUE_DEPTH and QUEUE_FRAMES of the port's queues, zero in COPY_USED[p] and 16,384 in FREE_CELLS when no other traffic is present.
+To drain a radio port p, software writes PORT_ENABLE with bit p clear, commits with bit p in the mask, waits, and then reads zero in QUEUE_DEPTH and QUEUE_FRAMES of the port's queues and zero in COPY_USED[p]. FREE_CELLS reads 16,384 when no other traffic is present and no other port holds copies of the multicast frames that the port held.
 
 Staging
 ~~~~~~~
@@ -422,7 +424,7 @@ Commit timing
      - every frame of the old epoch on every port has been enqueued or dropped, and the staging log has been copied into the old bank
      - Staging is open again.
    * - application
-     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty with its cells returned
+     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty and the walker has taken every frame and copy flushed from them (see Enables and flushes)
      - APPLIED_EPOCH takes the commit's epoch and IRQ_STATUS.COMMIT_APPLIED is set. COMMIT_STATUS.BUSY clears once completion and application have both happened.
 
 Each named port crosses within 1,300 cycles of acceptance when the frames in progress arrive and leave at line rate. The return of cells after a flush runs at about one cell per cycle and is not part of the crossing.
@@ -430,18 +432,24 @@ Each named port crosses within 1,300 cycles of acceptance when the frames in pro
 Remap holds
 ~~~~~~~~~~~
 
-A staged entry whose frames go to exactly one new queue, and which had some other old queue, gives a remap hold, so that the order of its flow is kept. The old queues of a flow entry are the queue of its old entry, or for a flow that had no entry every queue that the port's committed PCP table reaches. The new queue of a removed flow entry is its PCP fallback. A PCP entry gives a hold keyed by port and PCP. A multicast destination counts as the queue of its class on each member port.
+A staged entry gives a remap hold, so that the order of its flow is kept on every egress port, when its frames have one new destination and the entry had an old queue that is not among the new queues. A destination is a queue, or a multicast group with a class, whose queues are the queue of that class on each member port of the group as staged for the commit, enabled or not. The old queues of an entry are the queues of its old destination under the group memberships in force, or for a flow that had no entry every queue that the port's committed PCP table reaches, where a multicast PCP entry counts as the queue of its class on every RU port. A PCP entry gives a hold keyed by port and PCP. The new destination of a removed flow entry is its PCP fallback. It is one destination only when every PCP entry of the port that reaches a queue (unicast, or multicast in the build with MCAST_EN) names the same queue, or the same group and class, and otherwise the removal gives no hold. A hold thus names its key, the commit's epoch, its old queues and its new destination.
 
-While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table) whose epoch is the commit's or a later one wait on a side list instead of their queue. When every frame of the old epoch has been enqueued or dropped, the number of frames enqueued so far to each old queue becomes the hold's fence for that queue. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. When every old queue has counted up to its fence, the side list is appended to the new queue in one step, and later frames go to the queue directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
+While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table and match no flow hold) whose epoch is the commit's or a later one wait on the hold instead of entering their queues. A flow hold also takes the frames of its flow that miss the flow table and are bound for its new destination, as after the removal of the flow's entry. A multicast frame waits as its copies, one for each member port, which are fixed at its first cell as for every multicast frame, and its cells are returned when its last copy has been read or flushed.
 
-Frames of a flow that miss the flow table wait on the hold of their PCP entry, and a new flow entry would take the later frames past them. A commit that stages a flow entry is therefore refused with HOLD_PENDING while a PCP entry of the same ingress port still has a hold from an earlier commit. In the same way, the frames of a removed flow entry wait on its hold only when they go to the PCP fallback that was its new queue, and a PCP change that moved the fallback would take the later frames past them. A commit that stages a PCP entry is therefore refused with HOLD_PENDING while a flow entry of the same ingress port still has a hold from an earlier commit.
+The drain point of a commit is the first cycle after its acceptance in which no frame of an older epoch is between its first beat and its enqueue or drop, on any port. The number of frames enqueued to each old queue up to the drain point becomes the hold's fence for that queue. A multicast copy counts as a frame of its queue, and frames that waited on a hold count when they are appended. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. A queue's frames leave it in the order they were enqueued, so an old queue reaches its fence when every frame that was in it at the drain point has left for good. When every old queue has reached its fence, the hold is released. Its waiting frames are then appended in their order of arrival to their queues in one step, the unicast frames to the new queue and the copies of each member port to the queue of the class on that port, and later frames go to their queues directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
+
+The fences count the frames of every flow, so a hold stands as long as its old queues take to send what they held at the drain point. That time has no limit while an old queue is paused or its port's egress is not taken, and it reaches tens of thousands of cycles for a round-robin queue of an RU port that is sent more than its line rate. The hold is released at most 4 cycles after the later of the drain point and the cycle in which the last frame counted by its fences left for good. In each cycle after that in which no frame of its direction with cells in the buffer reaches its enqueue, wait or discard, the queue manager of the direction appends the waiting frames of one released hold, and that hold ends 2 cycles after its append. Until it ends, a hold refuses commits as listed under Commit checks. A commit is refused on account of a hold that stands from the write of COMMIT until CHECKING clears, and not on account of one that ended before the write. A hold that ends while CHECKING is set may refuse the commit or not.
+
+Frames of a flow that miss the flow table wait on the hold of their PCP entry, and a new flow entry would take the later frames past them. A commit that stages a flow entry is therefore refused with HOLD_PENDING while a PCP entry of the same ingress port still has a hold from an earlier commit. In the same way, the frames of a removed flow entry wait on its hold for the PCP fallback, and a changed PCP entry would send the later frames to another destination past them. A commit that stages a PCP entry is therefore refused with HOLD_PENDING while a flow entry of the same ingress port still has a hold from an earlier commit, whatever the change that made that hold.
 
 A hold compares frame epochs with its own in serial order on 16 bits, which holds for 32,768 epochs. A commit is therefore refused with BUSY while a hold stands whose epoch is 32,768 or more before EPOCH. COMMIT_STATUS.BUSY stays clear in that case, and software waits for the hold to end as it waits for a commit.
 
 Enables and flushes
 ~~~~~~~~~~~~~~~~~~~
 
-A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. A flushed copy returns its copy budget, and its frame's cells are returned once every other copy has read them or been flushed. The walker counts each cell of a flushed copy through a port of the read counts of its own, so the reads of other ports never delay that count, and a cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain's flushed copies are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port). After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero, and with no other traffic FREE_CELLS reads 16,384.
+A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. The walker takes each flushed frame and copy in turn. A flushed copy returns its copy budget when the walker takes it, and the walker then counts each of its cells through a port of the read counts of its own, so the reads of other ports never delay that count. A cell is returned when its last copy has been read or flushed, so a cell that a copy on another member port still holds stays stored, and counted in MC_CELLS, until that copy is sent or flushed. A cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain whose last copy is flushed are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port).
+
+The application of a commit that disables a port or queue waits until the flushed queues are empty and the walker has taken every flushed frame and copy, counted every cell of them and returned the cells that no other copy holds. It does not wait for cells that copies on other ports still hold. For example, 16 frames of 10 cells each have copies queued on RU ports 0 and 1, port 1 is paused, and port 0 is drained. The commit is applied once the 16 copies of port 0 are flushed and their 160 cells counted, and the 160 cells stay stored until port 1 sends its copies or is drained in turn. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero. With no other traffic, and no copy of the flushed frames left on another port, FREE_CELLS reads 16,384.
 
 Partition changes
 ~~~~~~~~~~~~~~~~~

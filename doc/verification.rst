@@ -153,11 +153,14 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - Traffic at bin widths 4, 0 and 100, and paused frames that exceed 1,500 cycles.
      - Bins against the egress residence times, after a clear of one bin and of one class.
    * - mcast_flood
-     - Both DU ports at line rate into six groups that cover every RU port.
+     - Both DU ports at line rate into six groups that cover every RU port, with copy budgets that refuse a copy only at 1,024 copies.
      - Every copy delivered once and in order, counters, an empty buffer afterwards.
    * - mcast_drain_depth
      - Sixteen copies each on paused RU ports 0 and 1, then port 0 drained while port 1 stays paused.
      - COPY_USED, COPY_LOSSY_USED, QUEUE_FRAMES and MC_CELLS against the frames sent, zero QUEUE_DEPTH on the member queues throughout, zero COPY_USED[0] after the drain while port 1 holds its copies, every copy of port 1 delivered, zero COPY_USED and MC_CELLS at the end.
+   * - mcast_drain_applied
+     - Sixteen frames of ten cells with copies on paused RU ports 0 and 1, then port 0 drained while port 1 stays paused.
+     - The commit applied with port 1 still paused, and then zero QUEUE_DEPTH and QUEUE_FRAMES on port 0, zero COPY_USED[0], 16 copies on port 1, 160 cells in MC_CELLS and 16,224 in FREE_CELLS, then every copy of port 1 delivered and 16,384 free cells at the end.
    * - ingress_order
      - Eight RU ports into one queue, first into a paused lossless queue, then lossy at line rate.
      - Frames whose last beats are more than 40 cycles apart leave in arrival order.
@@ -167,6 +170,12 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - recfg_fence_at_start, recfg_flow_over_pcp_hold, recfg_epoch_wrap
      - The counterexamples of the protocol models: an old frame caught selected but not started behind a pause when its flow is moved to a strict queue, a flow's first entry staged while a PCP hold of its port stands, and 32,769 commits while a hold stands.
      - The old frame leaves first, the flow entry is refused with HOLD_PENDING until the hold ends, and the last commit is refused with BUSY, with the parked frame kept behind the old one.
+   * - recfg_pcp_fallback_held
+     - A flow's entry removed under load on five other RU ports while its older frames wait in a paused queue, then the PCP fallback of its port moved while the hold of the removal stands, and moved again after the hold has ended while the flow's frames wait in the paused fallback queue.
+     - The move is refused with HOLD_PENDING with EPOCH and APPLIED_EPOCH unchanged, no newer frame of the flow leaves while older ones wait, every frame of the flow arrives in order, and the move is accepted once the hold has ended.
+   * - remap_unicast_group, remap_removal_group
+     - A downlink flow moved under load from a queue of RU port 0 to a group of RU ports 0 to 2 while its older frames wait behind a pause on port 0, then from the group to a queue of RU port 1 while its older copies wait behind a pause on port 1, and a downlink flow whose entry is removed while its older frames wait behind a pause, so that it falls back to a PCP entry that names a group.
+     - No newer frame or copy of the flow leaves any member port while older ones wait, every frame and copy arrives, and the flow's order holds on each egress port.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
@@ -268,21 +277,21 @@ The hardest units have testbenches of their own, each with an independent model 
    * - qm_count_share, qm_count_share_full
      - The read counts at 64 cells and at full size under a release in every cycle while the walker sends a cell in every cycle: the walker never waits, both lanes meet on one cell in one cycle and in consecutive cycles, every cell is freed once, with its charge, within 8 cycles of its last read.
    * - recfg_holds
-     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands, a hold whose old queue is empty, holds with several old queues and counts that wrap.
+     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap, holds from a queue to a group and from a group to a queue, a move to a group that reaches the old queue and needs no hold, and removals whose PCP fallback is one group or two queues.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
-     - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words.
+     - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies, the reservation raised while lossy copies hold the descriptors, the copy state set by the XOFF threshold alone, and a port at the reset copy budgets fed by both DU ports, with no lossless copy refused while its port-priority's copy state is clear), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words.
    * - ram_*
      - Each RAM wrapper size of the design built from the platform's macro models against the behavioural wrapper.
 
 Formal proofs
 -------------
 
-``make formal`` proves the allocator and the queue manager at 16 cells with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_qm, formal_qm_paced). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_qm, formal_qm_paced). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
 
 Protocol models
 ---------------
 
-``make model`` runs two Murphi models of the epoch commit and the remap holds with Rumur, outside CI. One interleaves the messages of the protocol freely, and the other steps the reconfiguration pipeline cycle by cycle. Both have one ingress port, two queues, two flows, two frames, two holds and an epoch counter modulo 4, and check ownership, data, per-flow order and deadlock. Their contents, what they leave out and their run times are described beside them in dv/protocol.
+``make model`` runs two Murphi models of the epoch commit and the remap holds with Rumur, outside CI. One interleaves the messages of the protocol freely, and the other steps the reconfiguration pipeline cycle by cycle. Both have one ingress port, two queues, two flows, two frames, two holds and an epoch counter modulo 4, select the design as built, refuse a commit with HOLD_PENDING also when a logged PCP entry belongs to a port one of whose flow entries has a hold, and check ownership, data, per-flow order and deadlock. Their contents, what they leave out and their run times are described beside them in dv/protocol.
 
 The models found four reorders in the design as it was then built, each of which is now a top-level test and is fixed in the design and the specification.
 
@@ -330,12 +339,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - Test
      - Issue
      - Reason
-   * - mcast_lossless_paused_member
-     - Copy budgets and the copy state of XOFF are not built, so the copy registers answer PSLVERR, XOFF never rises for lossless copies held on a paused member port, and the partner is never stopped.
-     - Not built yet.
-   * - mcast_lossy_slow_member
-     - Copy budgets are not built, so a paused or slow member takes every copy, and the cells of multicast frames count in QUEUE_DEPTH instead of MC_CELLS.
-     - Not built yet.
    * - mcast_drain_loaded
      - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed.
      - Open. The assertion is inside the design, and the failure has not been traced from the ports.
@@ -352,6 +355,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A flow whose entry is removed while its PCP fallback is a group gets no hold, so a newer copy passes older frames of the flow on the old port.
      - The queue manager appends a side list to one queue only.
    * - \-
+     - The removal of a flow entry gets no hold when the PCP entries of the flow's port name more than one destination, so the flow's order across that commit is not kept.
+     - A hold has one new destination, and the log row of a removal does not name the PCP of the flow's frames.
+   * - \-
      - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
      - The read engine accepts one selection per direction per cycle. mcast_residence_8 sees the 7-cycle spread and still passes with 17 cycles to spare.
    * - pause_no_hol
@@ -364,17 +370,20 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -421.8 ps at the slow corner over 7,052 failing endpoints, worst from the hold release to the queue counts of the downlink queue manager, then admission accounting, the queue byte counters and the shaper sums. The layout estimate of the synthesis tool meets the clock by 94.9 ps. The full design is not laid out.
-     - These paths are not yet pipelined. Two attempts were made, the second of which registered the pause inputs and the buffer bank ports.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -215.3 ps at the slow corner over 2,329 failing endpoints, worst in the queue shaper sums, then from the released side list to the downlink queue counts, the DU ingress byte count to the frame fields and receive counters, and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 45 ps. The full design is not laid out.
+     - These paths are not yet pipelined far enough. Two more rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to this figure.
    * - \-
-     - The merge FIFOs, four cells of 1,124 bits (4,496 bits, ten copies), are registers although above the 4,096-bit line for RAMs.
-     - They are flop FIFOs outside the RAM wrappers. The synthesis memory limit is set to 4,496 bits so that any other larger array stops synthesis.
+     - The layout of lub_cls (make pnr) does not route: the router still had 2,798 faults after 11 rounds, 2,289 of them metal spacing on M4, the pin layer of the register-file macros, with the macro pins on tracks. By global-route estimates it misses WC setup by 2.9 ps, WC hold by 56.8 ps on paths from input ports after 13,394 hold buffers, and BC hold by 134.4 ps on output ports.
+     - Pin access and congestion around the register-file macros, which the macro placer sets back to back. One full attempt was made with the present settings; the run was stopped in routing for lack of time.
    * - \-
-     - The layout of lub_cls (make pnr) does not route: 1,115 faults and unrouted nets at the M4 pins of the register-file macros. An earlier routed netlist of the unit held -302 ps of hold slack at the WC corner on paths from input ports.
-     - Pin access of the platform's register-file macros, and input delays counted from the ideal clock in a unit laid out alone. Two attempts were made.
+     - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 65.6 ps) and input ports are padded for WC hold beyond need.
+     - The router gives a virtual clock one latency across corners, and the constraints cannot set one per corner.
    * - \-
-     - Equivalence of a netlist with its RTL has been proved for lub_cls only, by hand, and has no make target.
-     - Not built yet.
+     - Only lub_sched, lub_rx and lub_cls have been laid out (make pnr). lub_alloc, lub_tx, lub_adm, lub_merge, lub_buf, lub_recfg, lub_csr and lub_qm have not.
+     - A layout takes tens of minutes per unit, and there was no time.
+   * - \-
+     - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
+     - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
    * - \-
      - The time of make coverage on two cores is not shown. With two jobs on a loaded eight-core machine it took about 25 minutes.
      - The two builds of the top-level testbench under Verilator take about half of it.
@@ -412,5 +421,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The reference model keeps remap epochs under 20-bit keys, so a PCP key can share its value with the key of a flow whose identifier is 0 to 7, which can make the model accept a frame as possibly held when it was not.
      - The model can only be too lenient here, never fail a correct design.
    * - \-
-     - The protocol models still select, by their constants, the design as it was before the fixes of their four faults. Runs with the fixed values took over five minutes on two cores (the pipeline model passed in 501 s), and the liveness proof of the message model did not finish.
-     - The models are not yet cut down to run within five minutes at the fixed values.
+     - The queue-manager proofs leave out multicast copies, remap holds and side lists, so that no cell sits on two lists, that the free, queued, in-flight and multicast-held cells add up to the cell count, and that a multicast cell is freed on its last read are not proved.
+     - Not built yet.
+   * - \-
+     - The admission proofs are bounded to 6 and 8 cycles at full size with the partition carve abstracted. Runs to 8 and 10 cycles were stopped undecided after 10 to 15 minutes.
+     - The unit has no parameter to shrink its 80 queues and port-priorities, and each further cycle makes the solver much slower.

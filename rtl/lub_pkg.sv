@@ -360,13 +360,16 @@ package lub_pkg;
   // commit request from registers to reconfiguration
   typedef struct packed {logic [NUM_PORTS-1:0] ports;} lub_commit_req_t;
 
-  // remap hold, one side list each
+  // remap hold, one side list each; its new destination is a queue or a group and class
   typedef struct packed {
     logic valid;
     logic pcp_hold;
     lub_flow_key_t key;
     lub_epoch_t epoch;
+    logic new_mcast;
     lub_queue_t new_queue;
+    logic [MC_GROUP_W-1:0] new_group;
+    logic [PRIO_W-1:0] new_cls;
   } lub_hold_t;
 
   // multicast group memberships
@@ -378,6 +381,9 @@ package lub_pkg;
   localparam int unsigned BURST_RESET = 16384;
   localparam int unsigned XOFF_RESET = 512;
   localparam int unsigned XON_RESET = 256;
+  localparam int unsigned COPY_RESV_RESET = 512;
+  localparam int unsigned COPY_HEADROOM_RESET = 256;
+  localparam int unsigned COPY_LOSSY_RESET = 256;
 
   function automatic lub_port_cfg_t port_cfg_reset();
     lub_port_cfg_t cfg;
@@ -399,9 +405,9 @@ package lub_pkg;
 
   function automatic lub_copy_cfg_t copy_cfg_reset();
     lub_copy_cfg_t cfg;
-    cfg.resv = COPY_W'(COPY_DESCS);
-    cfg.headroom = '0;
-    cfg.lossy = COPY_W'(COPY_DESCS);
+    cfg.resv = COPY_W'(COPY_RESV_RESET);
+    cfg.headroom = COPY_W'(COPY_HEADROOM_RESET);
+    cfg.lossy = COPY_W'(COPY_LOSSY_RESET);
     return cfg;
   endfunction
 

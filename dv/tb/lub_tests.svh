@@ -1113,12 +1113,14 @@ endclass
 `include "lub_tests_mcast.svh"
 `include "lub_tests_mcast_drain.svh"
 `include "lub_tests_vrecfg.svh"
+`include "lub_tests_holds.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
   lub_test_review_pause_after_select review_pause_after_select;
   lub_test_review_mcast_drain review_mcast_drain;
   lub_test_mcast_drain_depth mcast_drain_depth;
+  lub_test_mcast_drain_applied mcast_drain_applied;
   lub_test_review_reset_cut_frame review_reset_cut_frame;
   lub_test_review_partition_change review_partition_change;
   lub_test_recfg_refusals recfg_refusals;
@@ -1136,6 +1138,9 @@ function automatic lub_test make_test(string name, lub_env env);
   lub_test_recfg_epoch_wrap recfg_epoch_wrap;
   lub_test_pause_no_hol pause_no_hol;
   lub_test_recfg_pcp_over_flow_hold recfg_pcp_over_flow_hold;
+  lub_test_recfg_pcp_fallback_held recfg_pcp_fallback_held;
+  lub_test_remap_unicast_group remap_unicast_group;
+  lub_test_remap_removal_group remap_removal_group;
   lub_test_smoke_ul smoke_ul;
   lub_test_smoke_dl smoke_dl;
   lub_test_smoke smoke;
@@ -1238,6 +1243,10 @@ function automatic lub_test make_test(string name, lub_env env);
       mcast_drain_depth = new(env);
       return mcast_drain_depth;
     end
+    "mcast_drain_applied": begin
+      mcast_drain_applied = new(env);
+      return mcast_drain_applied;
+    end
     "review_reset_cut_frame": begin
       review_reset_cut_frame = new(env);
       return review_reset_cut_frame;
@@ -1309,6 +1318,18 @@ function automatic lub_test make_test(string name, lub_env env);
     "recfg_pcp_over_flow_hold": begin
       recfg_pcp_over_flow_hold = new(env);
       return recfg_pcp_over_flow_hold;
+    end
+    "recfg_pcp_fallback_held": begin
+      recfg_pcp_fallback_held = new(env);
+      return recfg_pcp_fallback_held;
+    end
+    "remap_unicast_group": begin
+      remap_unicast_group = new(env);
+      return remap_unicast_group;
+    end
+    "remap_removal_group": begin
+      remap_removal_group = new(env);
+      return remap_removal_group;
     end
     default: return null;
   endcase
