@@ -42,7 +42,7 @@ Each frame carries the ingress port and a unique frame number in its source MAC 
 Reference model
 ---------------
 
-``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit with its old queues and the frames its fences may count. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
+``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
 
 Checks
 ------
@@ -74,8 +74,7 @@ The interface specification leaves some outcomes open, and the model then accept
 * A lossless frame that begins in a commit window may take either epoch, so its residence bound is checked only when every queue it may have taken on its port is lossless, strict and not held.
 * Admission decides cells in arrival order, so a lossy frame is expected to be admitted only if it still fits after every other frame still arriving when it ends has taken, in the same pool and queue, every cell it could have received by then (one beat a cycle, at most its length). A lossy frame that fits only without those cells may be dropped, and either outcome is accepted for it as above.
 * A hold ends some time after the last frame its fences count has started, and the specification bounds neither that time nor the time from a frame's start to its first beat out. A frame is taken as surely counted when it has one epoch, is expected to be admitted, sits in an old queue of the hold and ended 64 cycles or more before the COMMIT write that accepted the hold. A commit whose staged entries meet a hold (the same key, a PCP hold of the port of a staged flow entry, or a flow hold of the port of a staged PCP entry) is expected to be refused with HOLD_PENDING while a surely counted frame has not left and its priority has been paused since it arrived. It is expected to be accepted once every frame the fences may count has left 1,024 cycles or more before the COMMIT write. Between the two either outcome is accepted, counted as ``METRIC hold_uncertain``, and an acceptance obliges every surely counted frame to leave within 2,048 cycles of it. The same rule decides BUSY for a hold 32,768 or more epochs old.
-* A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queue pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked, and remaps keep the flow on its egress port.
-* A remap whose new destination reaches several queues may or may not make a hold. The model keeps such a hold as a possible one: the frames of its key are taken as possibly held until it has surely ended, a commit that meets it may be accepted or refused with HOLD_PENDING, and it is not counted toward REMAP_FULL.
+* A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queues pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked on every egress port, for the copies of a multicast destination as for unicast frames.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
 * Counters that the specification leaves open take a range: RX_FRAMES and RX_BYTES may include the discarded fragment after a reset, RX_BYTES of an oversize frame may stop at the cut and that of a tkeep-fault frame at the fault, and RX_DROPS and DROP_FRAMES may count bad frames that reached admission and classification drops of a unicast entry.
@@ -192,7 +191,7 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - 9,216-byte frames from both DU ports into four groups of two RU ports, every member paused, until admission drops them.
      - Fewer than 1,024 free cells, MC_CELLS equal to CHARGED_CELLS and zero QUEUE_DEPTH of the charged queues while full, admission drops and their counters, every admitted copy delivered after the release.
    * - recfg_random
-     - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list). A key whose hold may stand is staged one time in four, and a PCP entry is not staged while a flow hold of its port may stand.
+     - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list). A key whose own hold, or for a PCP entry a flow hold of its port, may stand is staged one time in four.
      - Crossing time, HOLD_PENDING against the model, no lossless drop, per-flow order and counters.
    * - pause_no_hol
      - Forty lossless priority 6 frames queued behind a pause, released until some are sent and paused again for 6,000 cycles while priorities 5 and 0 arrive at the egress line rate, on DU port 8 from four RU ports and on RU port 2 from DU port 8 at a quarter of its rate.

@@ -358,7 +358,6 @@ package lub_model_pkg;
     bit fenced[int];
     bit certain[int];
     longint last_left;
-    bit possible;
   endclass
 
   // a commit that met a hold which may have stood: once every surely fenced frame it waited
@@ -707,19 +706,22 @@ package lub_model_pkg;
       return STAGE_OK;
     endfunction
 
-    // queues an entry sends frames to: one for unicast, one per member for multicast
-    function void entry_queues(entry_t entry, lub_staged staged, int port, ref int queues[$]);
+    // queues of a destination: the queue, or the queue of the class on each member port of the
+    // group, enabled or not, or on every RU port
+    function void entry_queues(entry_t entry, lub_staged staged, int port, ref int queues[$],
+                               input bit every_ru = 1'b0);
       bit [7:0] members;
       if (entry.kind == KIND_UNICAST) begin
         if (entry.dest < NumQueues && (is_ru(port) == (entry.dest >= 64)))
           queues.push_back(entry.dest);
       end else if (entry.kind == KIND_MULTICAST && mcast_en && !is_ru(port)) begin
-        members = staged.mc_group[entry.dest] & staged.port_enable[7:0];
+        members = every_ru ? 8'hFF : staged.mc_group[entry.dest];
         for (int p = 0; p < NumRu; p++) if (members[p]) queues.push_back(p * NumPrios + entry.cls);
       end
     endfunction
 
-    // queues a logged key reaches in one bank; a flow without an entry falls back to the PCP table
+    // old queues of a logged key in one bank; a flow without an entry falls back to the PCP table,
+    // where a multicast entry counts on every RU port
     function void key_queues(lub_bank source, lub_staged staged, int log_key, ref int queues[$]);
       int port;
       int key;
@@ -731,7 +733,7 @@ package lub_model_pkg;
       else begin
         for (int c = 0; c < NumPrios; c++) begin
           int reached[$];
-          entry_queues(source.pcp[port][c], staged, port, reached);
+          entry_queues(source.pcp[port][c], staged, port, reached, 1'b1);
           foreach (reached[i]) if (!(reached[i] inside {queues})) queues.push_back(reached[i]);
         end
       end
@@ -895,16 +897,10 @@ package lub_model_pkg;
     function void make_holds(longint cycle);
       lub_model_hold hold;
       foreach (log_keys[i]) begin
-        bit possible;
-        possible = 1'b0;
-        if (!makes_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow)) begin
-          if (!multicast_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow))
-            continue;
-          possible = 1'b1;
-        end
+        if (!makes_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow))
+          continue;
         hold = new();
         hold.log_key = log_keys[i];
-        hold.possible = possible;
         hold.epoch = (epoch + 1) & 16'hFFFF;
         key_queues(bank[epoch&1], regs[epoch&1], log_keys[i], hold.old_queues);
         hold.accept_cycle = cycle;
@@ -1078,7 +1074,6 @@ package lub_model_pkg;
         foreach (holds[h]) begin
           if (!blocks(log_keys[i], holds[h]) || hold_ended(holds[h], cycle)) continue;
           pending = 1;
-          if (holds[h].possible) continue;
           foreach (holds[h].certain[id]) if (!(id inside {waiting})) waiting.push_back(id);
         end
       end
@@ -1104,7 +1099,6 @@ package lub_model_pkg;
         if (((epoch - holds[h].epoch) & 32'hFFFF) < 32'h8000 || hold_ended(holds[h], cycle))
           continue;
         aged = 1;
-        if (holds[h].possible) continue;
         foreach (holds[h].certain[id]) if (!(id inside {waiting})) waiting.push_back(id);
       end
       return aged;
@@ -1780,19 +1774,6 @@ package lub_model_pkg;
       end
     endfunction
 
-    // multicast remap holds
-
-    // a remap whose new destination reaches several queues may get a hold as well when it had an
-    // old queue, which only relaxes the checks and is not counted against REMAP_FULL
-    function bit multicast_hold(int log_key, lub_bank old_bank, lub_staged old_regs,
-                                lub_bank new_bank, lub_staged new_regs);
-      int old_queues[$];
-      int new_queues[$];
-      key_queues(old_bank, old_regs, log_key, old_queues);
-      key_queues(new_bank, new_regs, log_key, new_queues);
-      return new_queues.size() > 1 && old_queues.size() > 0;
-    endfunction
-
     // multicast copy budgets
 
     int copy_resv[NumRu];
@@ -1813,9 +1794,9 @@ package lub_model_pkg;
 
     function void reset_copies();
       foreach (copy_resv[p]) begin
-        copy_resv[p] = CopyDescriptors;
-        copy_headroom[p] = 0;
-        copy_lossy[p] = CopyDescriptors;
+        copy_resv[p] = 512;
+        copy_headroom[p] = 256;
+        copy_lossy[p] = 256;
         foreach (copies_used[p][b]) copies_used[p][b] = 0;
         copies_maybe[p] = 0;
         copy_drops[p] = 0;
@@ -1864,39 +1845,52 @@ package lub_model_pkg;
           copies_used[port][COPY_LOSSY];
     endfunction
 
-    // copies of a frame decided per member, 0 when none can have been taken
+    // the budget a copy takes at counts moved by delta, or -1 when it is refused; a copy goes
+    // outside copy headroom only while those copies and the copy headroom leave a descriptor
+    function int copy_choice(int port, bit lossless, int delta);
+      int outside;
+      outside = copies_used[port][COPY_RESV] + copies_used[port][COPY_LOSSY] + delta;
+      if (copies_held(port) + delta >= CopyDescriptors) return -1;
+      if (!lossless) begin
+        if (copies_used[port][COPY_LOSSY] + delta < copy_lossy[port] &&
+            outside + copy_headroom[port] < CopyDescriptors)
+          return COPY_LOSSY;
+        return -1;
+      end
+      if (copies_used[port][COPY_RESV] + delta < copy_resv[port] &&
+          outside + copy_headroom[port] < CopyDescriptors)
+        return COPY_RESV;
+      if (copies_used[port][COPY_HEADROOM] + delta < copy_headroom[port]) return COPY_HEADROOM;
+      return -1;
+    endfunction
+
+    // copies of a frame decided per member, 0 when none can have been taken: taken for certain
+    // when the counts with a copy still opening give a budget, refused for certain when they
+    // give none with the copies that may have been refused and those still returning taken out
     function bit decide_copies(lub_model_frame frame, lub_outcome result);
       int kept[$];
       foreach (result.queues[i]) begin
         int queue;
         int port;
-        int total;
-        int used;
-        int limit;
+        int sure;
+        int now;
+        int hopeful;
         queue = result.queues[i];
         port  = queue / NumPrios;
-        total = copies_held(port);
-        if (result.lossless) begin
-          used  = copies_used[port][COPY_RESV] + copies_used[port][COPY_HEADROOM];
-          limit = copy_resv[port] + copy_headroom[port];
-        end else begin
-          used  = copies_used[port][COPY_LOSSY];
-          limit = copy_lossy[port];
-        end
-        if (total - copies_maybe[port] - copy_release_slack >= CopyDescriptors ||
-            used - copies_maybe[port] - copy_release_slack >= limit) begin
+        sure = copy_choice(port, result.lossless, copy_open_slack);
+        now = copy_choice(port, result.lossless, 0);
+        hopeful = copy_choice(port, result.lossless, -copies_maybe[port] - copy_release_slack);
+        if (hopeful < 0) begin
           copy_drops[port]++;
           continue;
         end
-        if (total + copy_open_slack >= CopyDescriptors || used + copy_open_slack >= limit) begin
+        if (sure < 0) begin
           copy_drops_maybe[port]++;
           frame.copy_maybe[queue] = 1'b1;
           copies_maybe[port]++;
         end
         kept.push_back(queue);
-        if (!result.lossless) hold_copy(frame, queue, COPY_LOSSY);
-        else if (copies_used[port][COPY_RESV] < copy_resv[port]) hold_copy(frame, queue, COPY_RESV);
-        else hold_copy(frame, queue, COPY_HEADROOM);
+        hold_copy(frame, queue, copy_budget_e'(now >= 0 ? now : hopeful));
       end
       result.queues = kept;
       if (kept.size() > 0) return 1'b1;
@@ -1917,10 +1911,9 @@ package lub_model_pkg;
       frame.copy_budget[queue] = budget;
       copies_used[queue/NumPrios][budget]++;
       if (budget != COPY_LOSSY) pp_copies[index]++;
-      if (budget == COPY_HEADROOM) begin
-        pp_copies_headroom[index]++;
+      if (budget == COPY_HEADROOM) pp_copies_headroom[index]++;
+      if (budget == COPY_HEADROOM || pp_copies[index] >= xoff_thresh[index])
         pp_copy_xoff[index] = 1'b1;
-      end
     endfunction
 
     // a copy has left its port or was flushed

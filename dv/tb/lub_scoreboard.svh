@@ -888,7 +888,9 @@ class lub_scoreboard;
         ports[result.port].rx_drops++;
         admission_drops++;
         outcome = result.outcomes[0];
-        queues[outcome.charge_queue].drop_frames++;
+
+        // a multicast frame dropped by admission counts in no queue
+        if (outcome.entry.kind != KIND_MULTICAST) queues[outcome.charge_queue].drop_frames++;
         if (outcome.lossless) lossless_drops++;
         continue;
       end
@@ -912,9 +914,7 @@ class lub_scoreboard;
         admission_drops++;
         if (!quiet) coverage.sample_drop(DROP_ADMISSION);
         if (outcome != null) begin
-          // a multicast frame whose copies were all refused names no queue
-          if (result.copy_maybe.size() > 0) queues[outcome.charge_queue].drop_frames_extra++;
-          else queues[outcome.charge_queue].drop_frames++;
+          if (outcome.entry.kind != KIND_MULTICAST) queues[outcome.charge_queue].drop_frames++;
           if (outcome.lossless) lossless_drops++;
         end
         continue;

@@ -601,7 +601,7 @@ class lub_test_mcast_flood extends lub_test_more;
     env.add_flow(make_flow(2, 1'b0, 0, 1'b1, 1, KIND_UNICAST, 65, 1));
     env.apply_plan(env.plan);
 
-    // the reference model has no copy budgets, so a copy may be refused only at 1,024 copies
+    // copies refused only at 1,024 copies, so that the flood keeps every copy
     for (int p = 0; p < NumRu; p++) begin
       env.write(copy_reg(p, CopyResv), 1024);
       env.write(copy_reg(p, CopyHeadroom), 0);
@@ -845,10 +845,12 @@ class lub_test_recfg_random extends lub_test_more;
         key = flow.ecpri ? {4'(flow.port), 16'(flow.flow_id)} : (32'h100000 | {4'(flow.port), 13'd0, 3'(flow.pcp)});
         if (key inside {env.model.log_keys}) continue;
 
-        // a key whose own hold may stand is staged one time in four, and a PCP entry is not
-        // staged over a flow hold of its port that may stand
-        if (!env.hold_released(key) && $urandom_range(3) != 0) continue;
-        if (!flow.ecpri && env.model.flow_hold_stands(flow.port, cycle_count)) continue;
+        // a key whose own hold, or for a PCP entry a flow hold of its port, may stand is staged
+        // one time in four
+        if ((!env.hold_released(key) ||
+             (!flow.ecpri && env.model.flow_hold_stands(flow.port, cycle_count))) &&
+            $urandom_range(3) != 0)
+          continue;
         prio = $urandom_range(NumPrios - 1);
         queue = (env.model.active_bank(env.model.epoch).flows.exists(key[19:0]) && flow.ecpri) ?
             env.model.active_bank(env.model.epoch).flows[key[19:0]].dest :
