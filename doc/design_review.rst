@@ -45,7 +45,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 7
      - A selected frame was treated as started. An idle RU port selected a lossy 9,216-byte frame one cycle before a lossless frame became eligible, and a 100G port kept ten small lossy frames selected ahead of a lossless one.
      - missed target
-     - A frame starts when its first cell read is issued. Selected frames wait in a strict and an other FIFO per port, strict first, and strict selection is not gated by the look-ahead.
+     - A frame starts when its first cell read is issued. Selected frames wait in a FIFO per queue, strict first, and strict selection is not gated by the look-ahead.
      - residence
    * - 8
      - Eight RU ports ending 129-byte frames together close 16 cells in two cycles, so the last cell waits 15 cycles in the merge against 8 in the budget.

@@ -282,7 +282,7 @@ The scheduler decides on backlogged queues, those holding at least one frame. Th
 
 The wire overhead is not charged to the deficit, so shares are in frame bytes. A non-strict queue with a quantum of zero is never served. A shaper bucket is charged with the frame length plus WIRE_OVERHEAD when a frame of its queue, or for the port bucket any frame of the port, is selected. The port bucket is charged one cycle later and can fall to two frame costs below zero.
 
-A frame is started when its first cell is read. A port selects further lower-class frames only while the beats it still has to send are below its look-ahead threshold of 8 beats, and lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A frame that has started is always sent whole.
+A frame is started when its first cell is read. A port selects further lower-class frames only while the beats it still has to send are below its look-ahead threshold of 8 beats, and lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Selected frames of a paused priority are not counted in the beats still to send. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A waiting frame holds back only later frames of its own queue, so the other priorities of the port are selected and started as if it were not there. Among the selected frames that may start, a strict frame starts first, highest priority first, and the others start in round-robin order of their queues. A frame that has started is always sent whole.
 
 On egress, beats are sent back to back within a frame while the MAC takes them. tkeep is all ones except on the last beat. tuser carries on the first beat the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535.
 
@@ -437,7 +437,7 @@ Where two requests can meet on one address or resource, the outcome is as follow
    * - A partition change and an admission in the same cycle
      - The cell admitted in the commit's acceptance cycle is judged against the old partition, and later cells against the new targets and carves.
    * - A pause change in the middle of a frame
-     - The frame on the wire is finished. A frame of that priority that is selected but not started waits while it is paused.
+     - The frame on the wire is finished. A frame of that priority that is selected but not started waits while it is paused, and selected frames of the other priorities start past it.
    * - XOFF changing in the middle of an ingress frame
      - The frame continues to be received, and its cells are charged to the port-priority's headroom when its other budgets are full.
    * - An interrupt event in the cycle its status bit is cleared

@@ -70,44 +70,43 @@ module lub_tx
   // beats queued ahead of a strict frame are sent within its own latency
   localparam int unsigned LOOKAHEAD_BEATS = 8;
 
-  lub_frame_t  [NUM_OUT-1:0]             port_frame;
-  logic        [NUM_OUT-1:0]             room_strict;
-  logic        [NUM_OUT-1:0]             room_other;
-  logic        [NUM_OUT-1:0]             sel_req;
-  logic        [NUM_OUT-1:0]             sel_strict_req;
-  logic        [NUM_OUT-1:0]             sel_arb_req;
-  logic        [NUM_OUT-1:0]             sel_gnt;
-  logic        [  OUT_W-1:0]             sel_idx;
-  logic                                  sel_any;
-  logic        [NUM_OUT-1:0]             port_flush;
-  logic        [ PRIO_W-1:0]             flush_prio;
-  logic        [NUM_OUT-1:0]             ret_req;
-  lub_frame_t  [NUM_OUT-1:0]             ret_frame;
-  logic        [NUM_OUT-1:0]             ret_gnt;
-  logic        [NUM_OUT-1:0][PRIO_W-1:0] ret_prio;
-  logic        [NUM_OUT-1:0]             start;
-  logic        [NUM_OUT-1:0][PRIO_W-1:0] start_prio;
-  logic        [     NQ-1:0][       1:0] out_frames_q;
-  logic        [  OUT_W-1:0]             ret_idx;
-  logic                                  ret_any;
-  logic        [NUM_OUT-1:0]             req_valid;
-  logic        [NUM_OUT-1:0]             req_lossless;
-  lub_ptr_t    [NUM_OUT-1:0]             req_ptr;
-  logic        [NUM_OUT-1:0]             req_last;
-  lub_acct_t   [NUM_OUT-1:0]             req_acct;
-  logic        [NUM_OUT-1:0]             req_mcast;
-  logic        [NUM_OUT-1:0][NUM_RU-1:0] req_members;
-  lub_budget_e [NUM_OUT-1:0]             req_last_budget;
-  logic        [NUM_OUT-1:0]             grant;
-  logic        [NUM_OUT-1:0]             chain_valid;
-  lub_ptr_t                              chain_next;
-  logic        [NUM_OUT-1:0]             cell_valid;
+  lub_frame_t  [NUM_OUT-1:0]                port_frame;
+  logic        [NUM_OUT-1:0][NUM_PRIOS-1:0] room;
+  logic        [NUM_OUT-1:0]                sel_req;
+  logic        [NUM_OUT-1:0]                sel_strict_req;
+  logic        [NUM_OUT-1:0]                sel_arb_req;
+  logic        [NUM_OUT-1:0]                sel_gnt;
+  logic        [  OUT_W-1:0]                sel_idx;
+  logic                                     sel_any;
+  logic        [NUM_OUT-1:0]                port_flush;
+  logic        [ PRIO_W-1:0]                flush_prio;
+  logic        [NUM_OUT-1:0]                ret_req;
+  lub_frame_t  [NUM_OUT-1:0]                ret_frame;
+  logic        [NUM_OUT-1:0]                ret_gnt;
+  logic        [NUM_OUT-1:0][   PRIO_W-1:0] ret_prio;
+  logic        [NUM_OUT-1:0]                start;
+  logic        [NUM_OUT-1:0][   PRIO_W-1:0] start_prio;
+  logic        [     NQ-1:0][          1:0] out_frames_q;
+  logic        [  OUT_W-1:0]                ret_idx;
+  logic                                     ret_any;
+  logic        [NUM_OUT-1:0]                req_valid;
+  logic        [NUM_OUT-1:0]                req_lossless;
+  lub_ptr_t    [NUM_OUT-1:0]                req_ptr;
+  logic        [NUM_OUT-1:0]                req_last;
+  lub_acct_t   [NUM_OUT-1:0]                req_acct;
+  logic        [NUM_OUT-1:0]                req_mcast;
+  logic        [NUM_OUT-1:0][   NUM_RU-1:0] req_members;
+  lub_budget_e [NUM_OUT-1:0]                req_last_budget;
+  logic        [NUM_OUT-1:0]                grant;
+  logic        [NUM_OUT-1:0]                chain_valid;
+  lub_ptr_t                                 chain_next;
+  logic        [NUM_OUT-1:0]                cell_valid;
 
   // selection, strict first and one port a cycle
   always_comb begin
     for (int p = 0; p < NUM_OUT; p++) begin
       port_frame[p] = head_i[p*NUM_PRIOS+int'(sel_prio_i[p])];
-      sel_req[p] = sel_valid_i[p] && (sel_strict_i[p] ? room_strict[p] : room_other[p]);
+      sel_req[p] = sel_valid_i[p] && room[p][sel_prio_i[p]];
     end
   end
 
@@ -154,8 +153,7 @@ module lub_tx
         .push_strict_i    (sel_strict_i[p]),
         .push_prio_i      (sel_prio_i[p]),
         .push_frame_i     (port_frame[p]),
-        .room_strict_o    (room_strict[p]),
-        .room_other_o     (room_other[p]),
+        .room_o           (room[p]),
         .lookahead_ok_o   (lookahead_ok_o[p]),
         .pause_i          (pause_i[p]),
         .port_enable_i    (port_enable_i[p]),

@@ -17,8 +17,7 @@ module lub_tx_port
     input  logic                          push_strict_i,
     input  logic        [     PRIO_W-1:0] push_prio_i,
     input  lub_frame_t                    push_frame_i,
-    output logic                          room_strict_o,
-    output logic                          room_other_o,
+    output logic        [  NUM_PRIOS-1:0] room_o,
     output logic                          lookahead_ok_o,
     // port controls
     input  logic        [  NUM_PRIOS-1:0] pause_i,
@@ -65,52 +64,68 @@ module lub_tx_port
 
   localparam int unsigned KEEP_IDX_W = $clog2(KEEP_W);
   localparam int unsigned CELL_IDX_W = $clog2(CELL_BYTES);
-  // beats of selected and unsent frames, at most (4 + FIFO_CELLS + 2) frames of 9,216 bytes
+  // beats of a queue's selected frames, or of the started and unsent frames of the port
   localparam int unsigned PEND_W = 16;
+  localparam int unsigned CAP_W = $clog2(LOOKAHEAD_BEATS + 1);
+  localparam int unsigned LOOK_W = $clog2((NUM_PRIOS + 1) * LOOKAHEAD_BEATS + 1);
 
   typedef logic [PEND_W-1:0] pend_t;
 
-  logic                            strict_valid;
-  lub_frame_t                      strict_frame;
-  logic        [       PRIO_W-1:0] strict_prio;
-  logic                            strict_marked;
-  logic                            strict_full;
-  logic                            strict_pop;
-  logic                            other_valid;
-  lub_frame_t                      other_frame;
-  logic        [       PRIO_W-1:0] other_prio;
-  logic                            other_marked;
-  logic                            other_full;
-  logic                            other_pop;
-  logic                            strict_go;
-  logic                            other_go;
-  logic                            strict_back;
-  logic                            other_back;
-  lub_frame_t                      start_frame;
-  logic        [       PRIO_W-1:0] start_prio;
-  logic        [FRAME_CELLS_W-1:0] start_cells;
-  logic                            start_ok;
-  logic                            start;
-  logic                            next_ok;
-  logic                            egress_full;
-  logic                            beat;
-  pend_t                           pend_q;
-  pend_t                           push_beats;
-  pend_t                           ret_beats;
+  logic        [    NUM_PRIOS-1:0]          push;
+  logic        [    NUM_PRIOS-1:0]          full;
+  logic        [    NUM_PRIOS-1:0]          head_valid;
+  lub_frame_t  [    NUM_PRIOS-1:0]          head_frame;
+  logic        [    NUM_PRIOS-1:0]          head_strict;
+  logic        [    NUM_PRIOS-1:0]          head_marked;
+  logic        [    NUM_PRIOS-1:0]          pop;
+  logic        [    NUM_PRIOS-1:0][CAP_W:0] queue_beats;
+  logic        [    NUM_PRIOS-1:0]          head_single;
+  logic        [    NUM_PRIOS-1:0]          head_lossless;
+  logic        [    NUM_PRIOS-1:0]          go;
+  logic        [    NUM_PRIOS-1:0]          back;
+  logic        [    NUM_PRIOS-1:0]          strict_go;
+  logic        [    NUM_PRIOS-1:0]          other_go;
+  logic        [    NUM_PRIOS-1:0]          strict_pick;
+  logic        [    NUM_PRIOS-1:0]          other_pick;
+  logic        [    NUM_PRIOS-1:0]          start_pick;
+  logic        [    NUM_PRIOS-1:0]          ret_pick;
+  logic        [       PRIO_W-1:0]          strict_idx;
+  logic        [       PRIO_W-1:0]          other_idx;
+  logic                                     strict_any;
+  logic                                     other_any;
+  logic        [       PRIO_W-1:0]          start_idx;
+  logic        [       PRIO_W-1:0]          ret_idx;
+  lub_frame_t                               start_frame;
+  logic        [       PRIO_W-1:0]          start_prio;
+  logic        [FRAME_CELLS_W-1:0]          start_cells;
+  logic                                     start_single;
+  logic                                     start_lossless;
+  logic                                     start_ok;
+  logic                                     start;
+  logic                                     next_ok;
+  logic                                     egress_full;
+  logic                                     beat;
+  logic        [        CAP_W-1:0]          push_beats;
+  pend_t                                    run_q;
+  pend_t                                    start_beats;
+  logic        [       LOOK_W-1:0]          ahead;
+  logic                                     ahead_ok_q;
+  logic                                     pushed_q;
+  logic        [    NUM_PRIOS-1:0]          paused_q;
 
   // frame being read
-  logic                            active_q;
-  logic                            wait_q;
-  lub_ptr_t                        ptr_q;
-  logic        [FRAME_CELLS_W-1:0] left_q;
-  logic        [  FRAME_LEN_W-1:0] len_q;
-  logic        [         TS_W-1:0] ts_q;
-  logic        [       PRIO_W-1:0] prio_q;
-  lub_acct_t                       acct_q;
-  logic                            mcast_q;
-  logic        [       NUM_RU-1:0] members_q;
-  lub_budget_e                     last_budget_q;
-  logic        [  CELL_BYTE_W-1:0] last_bytes_q;
+  logic                                     active_q;
+  logic                                     wait_q;
+  lub_ptr_t                                 ptr_q;
+  logic        [FRAME_CELLS_W-1:0]          left_q;
+  logic        [  FRAME_LEN_W-1:0]          len_q;
+  logic        [         TS_W-1:0]          ts_q;
+  logic        [       PRIO_W-1:0]          prio_q;
+  lub_acct_t                                acct_q;
+  logic                                     mcast_q;
+  logic        [       NUM_RU-1:0]          members_q;
+  lub_budget_e                              last_budget_q;
+  logic        [  CELL_BYTE_W-1:0]          last_bytes_q;
 
   function automatic logic [FRAME_CELLS_W-1:0] frame_cells(logic [FRAME_LEN_W-1:0] len);
     return FRAME_CELLS_W'((len + FRAME_LEN_W'(CELL_BYTES - 1)) >> CELL_IDX_W);
@@ -124,69 +139,126 @@ module lub_tx_port
     return (pend_t'(len) + pend_t'(KEEP_W - 1)) >> KEEP_IDX_W;
   endfunction
 
-  // selected frames, strict priority and other
-  lub_tx_selq u_strict (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (push_i && push_strict_i),
-      .push_frame_i (push_frame_i),
-      .push_prio_i  (push_prio_i),
-      .full_o       (strict_full),
-      .mark_i       (flush_i),
-      .mark_prio_i  (flush_prio_i),
-      .head_valid_o (strict_valid),
-      .head_frame_o (strict_frame),
-      .head_prio_o  (strict_prio),
-      .head_marked_o(strict_marked),
-      .pop_i        (strict_pop)
+  function automatic logic [CAP_W-1:0] capped(pend_t beats);
+    return (beats > pend_t'(LOOKAHEAD_BEATS)) ? CAP_W'(LOOKAHEAD_BEATS) : CAP_W'(beats);
+  endfunction
+
+  function automatic logic [CAP_W-1:0] capped_sum(logic [CAP_W:0] beats);
+    return (beats > (CAP_W + 1)'(LOOKAHEAD_BEATS)) ? CAP_W'(LOOKAHEAD_BEATS) : CAP_W'(beats);
+  endfunction
+
+  // selected frames, one queue per priority, so that a paused priority holds back only itself;
+  // beats are kept capped at the look-ahead threshold, which is all the look-ahead needs
+  assign push_beats = capped(frame_beats(push_frame_i.desc.len));
+
+  for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_queue
+    assign push[q] = push_i && (push_prio_i == PRIO_W'(q));
+
+    lub_tx_selq #(
+        .BEATS_W(CAP_W)
+    ) u_selq (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .push_i       (push[q]),
+        .push_frame_i (push_frame_i),
+        .push_strict_i(push_strict_i),
+        .push_beats_i (push_beats),
+        .full_o       (full[q]),
+        .mark_i       (flush_i && (flush_prio_i == PRIO_W'(q))),
+        .head_valid_o (head_valid[q]),
+        .head_frame_o (head_frame[q]),
+        .head_strict_o(head_strict[q]),
+        .head_marked_o(head_marked[q]),
+        .pop_i        (pop[q]),
+        .beats_o      (queue_beats[q])
+    );
+
+    assign head_single[q]   = (head_frame[q].desc.cells == FRAME_CELLS_W'(1));
+    assign head_lossless[q] = head_frame[q].desc.acct.lossless;
+  end
+
+  assign room_o = ~full;
+
+  // start and return checks
+  assign go = head_valid & ~head_marked & ~pause_i & {NUM_PRIOS{port_enable_i}};
+  assign back = head_valid & (head_marked | {NUM_PRIOS{!port_enable_i}});
+  assign strict_go = go & head_strict;
+  assign other_go = go & ~head_strict;
+
+  // strict frames first, highest priority first
+  always_comb begin
+    strict_pick = '0;
+    strict_idx  = '0;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (strict_go[q]) begin
+        strict_pick = NUM_PRIOS'(1) << q;
+        strict_idx  = PRIO_W'(q);
+      end
+    end
+  end
+
+  // other frames in turn, so that a selected frame is not passed indefinitely
+  lub_rr_arb #(
+      .N(NUM_PRIOS)
+  ) u_other_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (other_go),
+      .advance_i  (start && !strict_any),
+      .gnt_o      (other_pick),
+      .gnt_idx_o  (other_idx),
+      .gnt_valid_o(other_any)
   );
 
-  lub_tx_selq u_other (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (push_i && !push_strict_i),
-      .push_frame_i (push_frame_i),
-      .push_prio_i  (push_prio_i),
-      .full_o       (other_full),
-      .mark_i       (flush_i),
-      .mark_prio_i  (flush_prio_i),
-      .head_valid_o (other_valid),
-      .head_frame_o (other_frame),
-      .head_prio_o  (other_prio),
-      .head_marked_o(other_marked),
-      .pop_i        (other_pop)
-  );
+  assign strict_any = (strict_go != '0);
+  assign start_pick = strict_any ? strict_pick : other_pick;
+  assign start_idx  = strict_any ? strict_idx : other_idx;
 
-  assign room_strict_o = !strict_full;
-  assign room_other_o = !other_full;
+  // one-hot selects, with the flags that the read engine arbitrates on decoded per queue first
+  always_comb begin
+    start_frame    = '0;
+    start_single   = 1'b0;
+    start_lossless = 1'b0;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (start_pick[q]) begin
+        start_frame    = start_frame | head_frame[q];
+        start_single   = start_single | head_single[q];
+        start_lossless = start_lossless | head_lossless[q];
+      end
+    end
+  end
 
-  // start and return checks, strict frames first
-  assign strict_go = strict_valid && !strict_marked && port_enable_i && !pause_i[strict_prio];
-  assign other_go = other_valid && !other_marked && port_enable_i && !pause_i[other_prio];
-  assign strict_back = strict_valid && (strict_marked || !port_enable_i);
-  assign other_back = other_valid && (other_marked || !port_enable_i);
+  // frames of a flushed queue or a disabled port, lowest priority first
+  always_comb begin
+    ret_pick = '0;
+    ret_idx  = '0;
+    for (int q = NUM_PRIOS - 1; q >= 0; q--) begin
+      if (back[q]) begin
+        ret_pick = NUM_PRIOS'(1) << q;
+        ret_idx  = PRIO_W'(q);
+      end
+    end
+  end
 
-  assign start_frame = strict_go ? strict_frame : other_frame;
-  assign start_prio = strict_go ? strict_prio : other_prio;
-  assign start_cells = frame_cells(start_frame.desc.len);
-  assign start_ok = !active_q && (strict_go || other_go);
+  assign start_prio = start_idx;
+  assign start_cells = start_frame.desc.cells;
+  assign start_ok = !active_q && (strict_any || other_any);
   assign next_ok = active_q && !wait_q;
 
-  assign ret_req_o = strict_back || other_back;
-  assign ret_frame_o = strict_back ? strict_frame : other_frame;
-  assign ret_prio_o = strict_back ? strict_prio : other_prio;
+  assign ret_req_o = (back != '0);
+  assign ret_frame_o = head_frame[ret_idx];
+  assign ret_prio_o = ret_idx;
 
   assign start = grant_i && !active_q;
   assign start_o = start;
   assign start_prio_o = start_prio;
-  assign strict_pop = (start && strict_go) || (ret_grant_i && strict_back);
-  assign other_pop = (start && !strict_go) || (ret_grant_i && !strict_back);
+  assign pop = ({NUM_PRIOS{start}} & start_pick) | ({NUM_PRIOS{ret_grant_i}} & ret_pick);
 
   // cell read request
   assign req_valid_o = !egress_full && (next_ok || start_ok);
-  assign req_lossless_o = active_q ? acct_q.lossless : start_frame.desc.acct.lossless;
+  assign req_lossless_o = active_q ? acct_q.lossless : start_lossless;
   assign req_ptr_o = active_q ? ptr_q : start_frame.first;
-  assign req_last_o = active_q ? (left_q == FRAME_CELLS_W'(1)) : (start_cells == FRAME_CELLS_W'(1));
+  assign req_last_o = active_q ? (left_q == FRAME_CELLS_W'(1)) : start_single;
   assign req_acct_o = active_q ? acct_q : start_frame.desc.acct;
   assign req_mcast_o = active_q ? mcast_q : start_frame.desc.mcast;
   assign req_members_o = active_q ? members_q : start_frame.desc.members;
@@ -232,19 +304,42 @@ module lub_tx_port
     end
   end
 
-  // beats still to send from selected and started frames
-  assign push_beats = push_i ? frame_beats(push_frame_i.desc.len) : '0;
-  assign ret_beats  = ret_grant_i ? frame_beats(ret_frame_o.desc.len) : '0;
+  // beats still to send of the frames started, and of those selected whose priority is not paused
+  assign start_beats = start ? frame_beats(start_frame.desc.len) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q <= '0;
+      run_q <= '0;
     end else begin
-      pend_q <= pend_q + push_beats - ret_beats - pend_t'(beat);
+      run_q <= run_q + start_beats - pend_t'(beat);
     end
   end
 
-  assign lookahead_ok_o = (pend_q < pend_t'(LOOKAHEAD_BEATS));
+  // each term is cut at the threshold, which keeps the sum narrow and its comparison exact
+  always_comb begin
+    ahead = LOOK_W'(capped(run_q));
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (!pause_i[q]) begin
+        ahead = ahead + LOOK_W'(capped_sum(queue_beats[q]));
+      end
+    end
+  end
+
+  // the sum is registered to keep it out of the selection path; a selection taken or a pause
+  // cleared since it was formed closes the look-ahead for the cycle, so it never opens early
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_ok_q <= 1'b0;
+      pushed_q   <= 1'b0;
+      paused_q   <= '0;
+    end else begin
+      ahead_ok_q <= (ahead < LOOK_W'(LOOKAHEAD_BEATS));
+      pushed_q   <= push_i;
+      paused_q   <= pause_i;
+    end
+  end
+
+  assign lookahead_ok_o = ahead_ok_q && !pushed_q && ((paused_q & ~pause_i) == '0);
 
   lub_tx_egress #(
       .DATA_W    (DATA_W),
@@ -286,12 +381,16 @@ module lub_tx_port
   `LUB_ASSERT(ChainWhileWaiting, chain_valid_i |-> active_q && wait_q)
   `LUB_ASSERT(NoGrantWhileWaiting, grant_i |-> !wait_q)
   `LUB_ASSERT(ReturnOnRequest, ret_grant_i |-> ret_req_o)
-  `LUB_ASSERT(StartAndReturnApart, start && ret_grant_i |-> (strict_go != strict_back))
+  `LUB_ASSERT(StartAndReturnApart, start && ret_grant_i |-> (start_pick != ret_pick))
+  `LUB_ASSERT(StartPicksOne, start |-> $onehot(start_pick & go))
+  `LUB_ASSERT(StrictStartsFirst, start && strict_any |-> head_strict[start_idx])
+  `LUB_ASSERT(NoStartWhilePaused, start |-> !pause_i[start_idx])
+  `LUB_ASSERT(NoPushWhenFull, push_i |-> !full[push_prio_i])
   `LUB_ASSERT(
       LengthInRange,
       push_i |-> (push_frame_i.desc.len != '0) && (32'(push_frame_i.desc.len) <= MAX_FRAME_BYTES))
   `LUB_ASSERT(CellsMatchLength, push_i |-> (push_frame_i.desc.cells == frame_cells(
                                 push_frame_i.desc.len)))
-  `LUB_ASSERT(PendingNoWrap, pend_q < (pend_t'(1) << (PEND_W - 1)))
+  `LUB_ASSERT(PendingNoWrap, run_q < (pend_t'(1) << (PEND_W - 1)))
 
 endmodule

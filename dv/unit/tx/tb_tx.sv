@@ -21,9 +21,13 @@ module tb_tx
   // look-ahead threshold, the select-to-first-beat latency in beats
   localparam int LOOKAHEAD_BEATS = 8;
   localparam int LINE_BITS = (DATA_W == RU_DATA_W) ? 63 : 250;
+  localparam int unsigned PAUSED_PRIO = 6;
+  localparam int unsigned PAUSE_CYCLES = 4000;
+  localparam real PAUSED_LINE_SHARE = 0.95;
 
   class frame_c;
     int id;
+    int key;
     int queue;
     int port;
     int prio;
@@ -179,6 +183,13 @@ module tb_tx
   int enable_at[NUM_OUT];
   int pending_beats[NUM_OUT];
   int start_now;
+  int last_started[NQ];
+  bit below_before[NUM_OUT];
+  int pending_before[NUM_OUT];
+  logic [NUM_OUT-1:0] selected_before;
+  bit sink_stop[NUM_OUT];
+  bit pause_fixed;
+  int port_beats[NUM_OUT];
 
   // run state and results
   int cycle;
@@ -191,6 +202,7 @@ module tb_tx
   int sink_credit[NUM_OUT];
   int gaps;
   int frames_sent;
+  int sent_by_queue[NQ];
   int frames_returned;
   int frames_flushed;
   int cells_released;
@@ -222,7 +234,7 @@ module tb_tx
   endfunction
 
   // a new frame, stored in cells and linked at the tail of a queue
-  function automatic void enqueue(int queue);
+  function automatic void enqueue(int queue, int len = 0);
     frame_c frame = new();
     int ncells;
     frame.id = next_id++;
@@ -230,7 +242,7 @@ module tb_tx
     frame.queue = queue;
     frame.port = queue / NUM_PRIOS;
     frame.prio = queue % NUM_PRIOS;
-    frame.len = draw_len();
+    frame.len = (len != 0) ? len : draw_len();
     ncells = (frame.len + CELL_BYTES - 1) / CELL_BYTES;
     if (free_ptrs.size() < ncells) return;
     for (int c = 0; c < ncells; c++) begin
@@ -258,7 +270,8 @@ module tb_tx
     frame.head.desc.mcast = ($urandom_range(9) == 0);
     frame.head.desc.members = NUM_RU'($urandom);
     frame.head.desc.ts = ($urandom_range(49) == 0) ? now - 70000 : now - $urandom_range(40);
-    by_first[int'(frame.ptrs[0])] = frame;
+    frame.key = int'(frame.ptrs[0]);
+    by_first[frame.key] = frame;
     queues[queue].push_back(frame);
   endfunction
 
@@ -319,6 +332,9 @@ module tb_tx
             fail($sformatf("frame %0d started on a disabled port", frame.id));
           if (pause_before[frame.port][frame.prio])
             fail($sformatf("frame %0d started while paused", frame.id));
+          if (frame.id < last_started[frame.queue])
+            fail($sformatf("frame %0d started after a later frame of its queue", frame.id));
+          last_started[frame.queue] = frame.id;
           frame.started = 1'b1;
           on_wire[frame.port].push_back(frame);
         end
@@ -372,6 +388,31 @@ module tb_tx
     end
   endfunction
 
+  // beats still to send, less those of selected frames of a paused priority, as they stood in
+  // the cycle before, and no look-ahead right after a selection or a pause cleared
+  function automatic void check_lookahead();
+    int pending[NUM_OUT];
+    for (int p = 0; p < NUM_OUT; p++) pending[p] = pending_beats[p];
+    foreach (by_first[key]) begin
+      frame_c frame = by_first[key];
+      if (frame.popped && !frame.started && !frame.returned && pause[frame.port][frame.prio])
+        pending[frame.port] -= beats(frame.len);
+    end
+    for (int p = 0; p < NUM_OUT; p++) begin
+      bit expect_ok = below_before[p] && !selected_before[p] && ((pause_before[p] & ~pause[p]) == '0);
+      if (lookahead_ok[p] !== expect_ok) begin
+        fail($sformatf(
+             "port %0d look-ahead %b with %0d beats to send the cycle before",
+             p,
+             lookahead_ok[p],
+             pending_before[p]
+             ));
+      end
+      below_before[p]   = (pending[p] < LOOKAHEAD_BEATS);
+      pending_before[p] = pending[p];
+    end
+  endfunction
+
   // egress streams against the frames in start order
   function automatic void check_streams();
     for (int p = 0; p < NUM_OUT; p++) begin
@@ -413,7 +454,10 @@ module tb_tx
       end else if (m_tuser[p] != '0) begin
         fail($sformatf("port %0d tuser set after the first beat", p));
       end
-      if (m_tready[p]) check_beat(p, frame);
+      if (m_tready[p]) begin
+        port_beats[p]++;
+        check_beat(p, frame);
+      end
     end
   endfunction
 
@@ -447,7 +491,8 @@ module tb_tx
       frame.done = 1'b1;
       unsent[p]--;
       frames_sent++;
-      by_first.delete(int'(frame.ptrs[0]));
+      sent_by_queue[frame.queue]++;
+      by_first.delete(frame.key);
       if (frame.idle_at_pop) begin
         int latency = frame.first_beat_cycle - frame.pop_cycle;
         idle_count++;
@@ -513,6 +558,7 @@ module tb_tx
       end else begin
         m_tready[p] = ($urandom_range(99) < 80);
       end
+      if (sink_stop[p]) m_tready[p] = 1'b0;
       if (line_rate && mid_frame[p] && !m_tvalid[p]) gaps++;
     end
 
@@ -530,20 +576,8 @@ module tb_tx
     end
 
     #1;
-    // a frame on the return output left the port's count in the cycle before
-    for (int p = 0; p < NUM_OUT; p++) begin
-      int pending = pending_beats[p];
-      if (ret_valid && by_first.exists(
-              int'(ret_frame.first)
-          ) && by_first[int'(ret_frame.first)].port == p) begin
-        pending -= beats(int'(ret_frame.desc.len));
-      end
-      if (lookahead_ok[p] !== (pending < LOOKAHEAD_BEATS)) begin
-        fail($sformatf("port %0d look-ahead %b with %0d beats to send", p, lookahead_ok[p], pending
-             ));
-      end
-    end
     check_engine();
+    check_lookahead();
     check_streams();
     pop_seen = pop_valid;
     pop_seen_queue = int'(pop_queue);
@@ -559,7 +593,9 @@ module tb_tx
     cycle++;
 
     // queue manager: pop, then flush, then new frames
+    selected_before = '0;
     if (pop_seen) begin
+      selected_before[pop_seen_queue/NUM_PRIOS] = 1'b1;
       int queue = pop_seen_queue;
       if (!sel_seen_valid[queue/NUM_PRIOS] || sel_seen_prio[queue/NUM_PRIOS] != PRIO_W'(queue % NUM_PRIOS)) begin
         fail("pop of a queue that was not selected");
@@ -579,7 +615,7 @@ module tb_tx
       int queue = int'(flush_queue);
       while (queues[queue].size() != 0) begin
         frame_c frame = queues[queue].pop_front();
-        by_first.delete(int'(frame.ptrs[0]));
+        by_first.delete(frame.key);
         free_frame(frame);
         frames_flushed++;
       end
@@ -651,7 +687,7 @@ module tb_tx
     for (int i = 0; i < cycles; i++) begin
       flush_valid  = 1'b0;
       flush_wanted = disturb && ($urandom_range(149) == 0);
-      if ($urandom_range(99) < 2) begin
+      if (!pause_fixed && $urandom_range(99) < 2) begin
         int p = $urandom_range(NUM_OUT - 1);
         int prio = $urandom_range(NUM_PRIOS - 1);
         pause[p][prio] = disturb ? !pause[p][prio] : 1'b0;
@@ -687,12 +723,96 @@ module tb_tx
     run(20);
   endtask
 
+  // frames of a paused strict priority selected on port 0 while priorities 5 and 0 of the port
+  // stay backlogged: the port must carry them at line rate until the pause lifts
+  task automatic paused_priority();
+    int  waiting;
+    int  beats_before;
+    int  sent_before  [NUM_PRIOS];
+    real ratio;
+    generate_traffic = 1'b0;
+    disturb = 1'b0;
+    line_rate = 1'b1;
+    pause = '0;
+    pause_fixed = 1'b1;
+
+    sink_stop[0] = 1'b1;
+    for (int i = 0; i < 24; i++) enqueue(PAUSED_PRIO, $urandom_range(512, 64));
+    run(200);
+    pause[0][PAUSED_PRIO] = 1'b1;
+    run(1);
+    waiting = 0;
+    foreach (by_first[key]) begin
+      frame_c frame = by_first[key];
+      if (frame.queue == PAUSED_PRIO && frame.popped && !frame.started) waiting++;
+    end
+    $display("frames of priority %0d selected and waiting at the pause: %0d", PAUSED_PRIO, waiting);
+    if (waiting == 0) fail("no selected frame waits at the pause");
+    sink_stop[0] = 1'b0;
+
+    // let the frames started before the pause leave, then measure
+    for (int i = 0; i < 400; i++) begin
+      keep_backlogged();
+      run(1);
+    end
+    beats_before = port_beats[0];
+    foreach (sent_before[prio]) sent_before[prio] = sent_count(prio);
+    for (int i = 0; i < int'(PAUSE_CYCLES); i++) begin
+      keep_backlogged();
+      run(1);
+    end
+    ratio = real'(port_beats[0] - beats_before) * real'(DATA_W) / (real'(PAUSE_CYCLES) * LINE_BITS);
+    $display(
+        "port 0 while priority %0d is paused: %0.1f %% of line rate, %0d and %0d frames of priorities 5 and 0",
+        PAUSED_PRIO, 100.0 * ratio, sent_count(5) - sent_before[5], sent_count(0) - sent_before[0]);
+    if (ratio < PAUSED_LINE_SHARE) fail("port 0 fell below line rate behind the paused priority");
+    if (sent_count(5) == sent_before[5] || sent_count(0) == sent_before[0])
+      fail("a priority that was not paused did not leave");
+    if (sent_count(PAUSED_PRIO) != sent_before[PAUSED_PRIO])
+      fail("a frame of the paused priority left");
+
+    // the pause lifts and the paused queue drains in its order
+    pause[0][PAUSED_PRIO] = 1'b0;
+    pause_fixed = 1'b0;
+    drain();
+    if (sent_count(PAUSED_PRIO) != 24) fail("the paused queue did not drain");
+    line_rate = 1'b0;
+    if (gaps != 0) fail("egress stalled inside a frame at line rate");
+  endtask
+
+  function automatic void keep_backlogged();
+    if (queues[5].size() < 3) enqueue(5);
+    if (queues[0].size() < 3) enqueue(0);
+  endfunction
+
+  function automatic int sent_count(int queue);
+    return sent_by_queue[queue];
+  endfunction
+
   function automatic int outstanding();
     int count = 0;
     for (int p = 0; p < NUM_OUT; p++) count += unsent[p];
     for (int q = 0; q < int'(NQ); q++) count += queues[q].size();
     return count;
   endfunction
+
+  task automatic finish();
+    if (outstanding() != 0) fail($sformatf("%0d frames never left", outstanding()));
+    if (reads.size() != 0 || released.size() != 0) fail("reads left over");
+    if (free_ptrs.size() != int'(NUM_CELLS))
+      fail($sformatf("%0d cells not released", int'(NUM_CELLS) - free_ptrs.size()));
+    $display("frames sent %0d, returned %0d, flushed in queue %0d, cells released %0d",
+             frames_sent, frames_returned, frames_flushed, cells_released);
+    $display(
+        "selection to first beat on an idle port: lossless at most %0d, lossy at most %0d cycles (%0d frames)",
+        idle_lossless_max, idle_lossy_max, idle_count);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  endtask
 
   initial begin
     errors = 0;
@@ -711,7 +831,15 @@ module tb_tx
     line_rate = 1'b0;
     for (int c = 0; c < int'(NUM_CELLS); c++) free_ptrs.push_back(lub_ptr_t'(c));
     free_ptrs.shuffle();
+    foreach (last_started[q]) last_started[q] = -1;
+    foreach (sent_by_queue[q]) sent_by_queue[q] = 0;
+    pause_fixed = 1'b0;
+    selected_before = '0;
     for (int p = 0; p < NUM_OUT; p++) begin
+      below_before[p] = 1'b0;
+      pending_before[p] = 0;
+      sink_stop[p] = 1'b0;
+      port_beats[p] = 0;
       unsent[p] = 0;
       beat_index[p] = 0;
       mid_frame[p] = 1'b0;
@@ -748,6 +876,11 @@ module tb_tx
     run(20);
     init_done = 1'b1;
 
+    if ($test$plusargs("PAUSED_PRIORITY")) begin
+      paused_priority();
+      finish();
+    end
+
     // random sinks, pause, flushes and disabled ports
     generate_traffic = 1'b1;
     disturb = 1'b1;
@@ -765,22 +898,8 @@ module tb_tx
     $display("cycles with a gap inside a frame at line rate: %0d", gaps);
     if (gaps != 0) fail("egress stalled inside a frame at line rate");
 
-    if (outstanding() != 0) fail($sformatf("%0d frames never left", outstanding()));
-    if (reads.size() != 0 || released.size() != 0) fail("reads left over");
-    if (free_ptrs.size() != int'(NUM_CELLS))
-      fail($sformatf("%0d cells not released", int'(NUM_CELLS) - free_ptrs.size()));
-    $display("frames sent %0d, returned %0d, flushed in queue %0d, cells released %0d",
-             frames_sent, frames_returned, frames_flushed, cells_released);
-    $display(
-        "selection to first beat on an idle port: lossless at most %0d, lossy at most %0d cycles (%0d frames)",
-        idle_lossless_max, idle_lossy_max, idle_count);
     if (frames_returned == 0) fail("no frame was returned");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish();
   end
 
 endmodule
