@@ -146,34 +146,49 @@ The worst frame size is 129 bytes, which needs two cells for 149 bytes on the wi
 Residence-time budget
 ---------------------
 
-The bound for a lossless frame is 40 cycles from its last beat in to its first beat out, plus the port time of the frames ahead of it (see the interface specification). The 40 cycles cover the worst path with nothing ahead.
+The bound for a lossless frame is 40 cycles from its last beat in to its first beat out, plus the port time of the frames ahead of it (see the interface specification). The 40 cycles cover the worst path with nothing ahead, which differs between the directions in the merge and in the copies of a multicast frame.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Cycles
+     - Uplink
+     - Downlink
    * - rx close of the last cell and FIFO write
      - 2
-   * - merge wait, eight RU ports closing 16 cells in two cycles
+     - 2
+   * - merge wait
      - 16
+     - 4
    * - classification pipeline
+     - 3
      - 3
    * - admission
      - 2
+     - 2
    * - allocation, possible held write, buffer write
+     - 2
      - 2
    * - enqueue and head update
      - 1
+     - 1
    * - scheduler selection
      - 2
+     - 2
+   * - the other copies of a multicast frame
+     - 0
+     - 10
    * - start
+     - 1
      - 1
    * - read issue, possible retry, bank port register, bank read
      - 5
+     - 5
    * - tx FIFO and first beat
+     - 2
      - 2
    * - total
      - 36
+     - 34
 
-The remaining 4 cycles are margin.
+The uplink merge wait is that of eight RU ports closing 16 cells in two cycles. On the downlink two DU ports that end 129-byte frames in the same cycles close four cells in two cycles, so the last of them waits at most three cycles in the merge. The copies of a multicast frame are linked to their queues in one cycle, and the read engine accepts one selection per cycle, so the last of eight copies is selected seven cycles after the first. The first reads of the copies follow in the same order, because the engine's round robin favours the port after the one it served last, so the continuing reads of the copies already started do not come between them. All copies read the same bank, and a retried read holds the engine for a cycle. Since a tie between the directions alternates, at most every other copy is retried, which adds up to three cycles for the copies ahead of the last. The remaining margin is 4 cycles on the uplink and 6 on the downlink.

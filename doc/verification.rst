@@ -241,6 +241,8 @@ The hardest units have testbenches of their own, each with an independent model 
      - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands, a hold whose old queue is empty, holds with several old queues and counts that wrap.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
      - Admission budgets and charges, bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words.
+   * - tx_dl_copies
+     - Forty lossless frames of 64 to 1,600 bytes, each linked as a copy to all eight RU ports in one cycle while the ports are idle and the buffer takes every read at once: every copy's first beat leaves within 15 cycles of the offer (start, read and first beat, and one cycle for each other copy selected ahead), and the cells are returned after the last copy has read them.
    * - tx_ul_paused_priority, tx_dl_paused_priority
      - Frames of strict priority 6 selected on port 0 behind a stopped sink, then priority 6 paused for 4,000 cycles while priorities 5 and 0 of the port stay backlogged: the port carries them at 95 % of line rate or more, no frame of priority 6 starts, and priority 6 drains in its order once the pause lifts.
    * - ram_*
@@ -308,9 +310,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - A remap whose new destination reaches several queues (a multicast group, or a removed flow whose PCP fallback is multicast) gets no hold, so the flow's order across that commit is not kept.
      - The queue manager appends a side list to one queue only.
-   * - \-
-     - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
-     - The read engine accepts one selection per direction per cycle.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented.

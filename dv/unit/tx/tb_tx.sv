@@ -24,9 +24,13 @@ module tb_tx
   localparam int unsigned PAUSED_PRIO = 6;
   localparam int unsigned PAUSE_CYCLES = 4000;
   localparam real PAUSED_LINE_SHARE = 0.95;
+  // selection to first beat, and one cycle for each other copy selected ahead
+  localparam int unsigned COPY_LIMIT = 8 + NUM_OUT - 1;
+  localparam int unsigned COPY_ROUNDS = 40;
 
   class frame_c;
     int id;
+    int data_id;
     int key;
     int queue;
     int port;
@@ -46,7 +50,7 @@ module tb_tx
     int first_beat_cycle;
 
     function byte data_byte(int i);
-      return byte'(id * 37 + i * 11 + (i >> 8));
+      return byte'(data_id * 37 + i * 11 + (i >> 8));
     endfunction
   endclass
 
@@ -160,6 +164,8 @@ module tb_tx
   frame_c queues[NQ][$];
   frame_c by_first[int];
   frame_c cell_frame[int];
+  frame_c copy_of[int];
+  int reads_left[int];
   int cell_index[int];
   logic [CELL_W-1:0] cells[int];
   lub_ptr_t free_ptrs[$];
@@ -189,6 +195,7 @@ module tb_tx
   logic [NUM_OUT-1:0] selected_before;
   bit sink_stop[NUM_OUT];
   bit pause_fixed;
+  bit read_always;
   int port_beats[NUM_OUT];
 
   // run state and results
@@ -238,6 +245,7 @@ module tb_tx
     frame_c frame = new();
     int ncells;
     frame.id = next_id++;
+    frame.data_id = frame.id;
     frame.first_beat_cycle = -1;
     frame.queue = queue;
     frame.port = queue / NUM_PRIOS;
@@ -273,6 +281,35 @@ module tb_tx
     frame.key = int'(frame.ptrs[0]);
     by_first[frame.key] = frame;
     queues[queue].push_back(frame);
+  endfunction
+
+  // a lossless frame stored once and queued as a copy on every port, as the queue manager
+  // links the copies of a multicast frame in one cycle
+  function automatic void enqueue_copies(int prio, int len);
+    frame_c base;
+    enqueue(prio, len);
+    base = queues[prio][$];
+    base.head.desc.mcast = 1'b1;
+    base.head.desc.members = NUM_RU'((1 << NUM_OUT) - 1);
+    base.head.desc.ts = now;
+    foreach (base.ptrs[c]) reads_left[int'(base.ptrs[c])] = NUM_OUT;
+    for (int p = 1; p < NUM_OUT; p++) begin
+      frame_c copy = new();
+      copy.id = next_id++;
+      copy.data_id = base.data_id;
+      copy.first_beat_cycle = -1;
+      copy.queue = p * NUM_PRIOS + prio;
+      copy.port = p;
+      copy.prio = prio;
+      copy.len = base.len;
+      copy.ptrs = base.ptrs;
+      copy.budgets = base.budgets;
+      copy.head = base.head;
+      copy.key = int'(base.ptrs[0]) + (p + 1) * int'(NUM_CELLS);
+      foreach (copy.ptrs[c]) copy_of[int'(copy.ptrs[c])*NUM_OUT+p] = copy;
+      by_first[copy.key] = copy;
+      queues[copy.queue].push_back(copy);
+    end
   endfunction
 
   function automatic int beats(int len);
@@ -316,10 +353,13 @@ module tb_tx
   function automatic void check_engine();
     if (rd_valid && !held_read) begin
       frame_c frame;
+      int read_key;
       if (!cell_frame.exists(int'(rd_ptr))) begin
         fail($sformatf("read of cell %0d that holds no frame", rd_ptr));
       end else begin
         frame = cell_frame[int'(rd_ptr)];
+        read_key = int'(rd_ptr) * NUM_OUT + int'(rd_tag) - int'(PORT_BASE);
+        if (copy_of.exists(read_key)) frame = copy_of[read_key];
         if (32'(rd_tag) != PORT_BASE + frame.port) fail("read tag is not the frame's port");
         if (rd_lossless !== frame.head.desc.acct.lossless) fail("read lossless flag differs");
         if (cell_index[int'(rd_ptr)] == 0 && !frame.started) begin
@@ -358,8 +398,12 @@ module tb_tx
           if (rel.mcast != frame.head.desc.mcast) fail("release multicast flag differs");
           if (rel_members != frame.head.desc.members) fail("release members differ");
           if (rel.last != (index == frame.ptrs.size() - 1)) fail("release last flag differs");
-          cell_frame.delete(int'(read.ptr));
-          free_ptrs.push_back(read.ptr);
+          if (reads_left.exists(int'(read.ptr))) reads_left[int'(read.ptr)]--;
+          if (!reads_left.exists(int'(read.ptr)) || reads_left[int'(read.ptr)] == 0) begin
+            reads_left.delete(int'(read.ptr));
+            cell_frame.delete(int'(read.ptr));
+            free_ptrs.push_back(read.ptr);
+          end
         end else begin
           fail($sformatf("release of cell %0d that holds no frame", read.ptr));
         end
@@ -548,7 +592,7 @@ module tb_tx
     for (int q = 0; q < int'(NQ); q++) begin
       head[q] = (queues[q].size() != 0) ? queues[q][0].head : '0;
     end
-    rd_ready = held_read || ($urandom_range(99) < 85);
+    rd_ready = held_read || read_always || ($urandom_range(99) < 85);
     for (int p = 0; p < NUM_OUT; p++) begin
       if (line_rate) begin
         sink_credit[p] += LINE_BITS;
@@ -780,6 +824,57 @@ module tb_tx
     if (gaps != 0) fail("egress stalled inside a frame at line rate");
   endtask
 
+  // copies of one lossless frame offered on every idle port in one cycle, the buffer taking
+  // every read at once
+  task automatic copies();
+    int worst;
+    int spread_worst;
+    generate_traffic = 1'b0;
+    disturb = 1'b0;
+    line_rate = 1'b1;
+    pause = '0;
+    pause_fixed = 1'b1;
+    read_always = 1'b1;
+    worst = 0;
+    spread_worst = 0;
+    for (int round = 0; round < int'(COPY_ROUNDS); round++) begin
+      frame_c copy_list[$];
+      int offered;
+      int first;
+      int last;
+      run($urandom_range(8));
+      enqueue_copies(PAUSED_PRIO, (round % 4 == 0) ? 64 : $urandom_range(1600, 64));
+      for (int p = 0; p < NUM_OUT; p++) copy_list.push_back(queues[p*NUM_PRIOS+PAUSED_PRIO][0]);
+      offered = cycle;
+      while (outstanding() != 0) run(1);
+      first = copy_list[0].first_beat_cycle;
+      last  = first;
+      foreach (copy_list[i]) begin
+        int latency = copy_list[i].first_beat_cycle - offered;
+        if (copy_list[i].first_beat_cycle < first) first = copy_list[i].first_beat_cycle;
+        if (copy_list[i].first_beat_cycle > last) last = copy_list[i].first_beat_cycle;
+        if (latency > worst) worst = latency;
+        if (copy_list[i].first_beat_cycle < 0 || latency > int'(COPY_LIMIT)) begin
+          fail($sformatf(
+               "copy %0d on port %0d of %0d bytes took %0d cycles to its first beat",
+               copy_list[i].id,
+               copy_list[i].port,
+               copy_list[i].len,
+               latency
+               ));
+        end
+      end
+      if (last - first > spread_worst) spread_worst = last - first;
+    end
+    $display(
+        "copies to %0d ports: first beat at most %0d cycles after the offer, limit %0d, spread at most %0d cycles",
+        NUM_OUT, worst, COPY_LIMIT, spread_worst);
+    read_always = 1'b0;
+    pause_fixed = 1'b0;
+    line_rate   = 1'b0;
+    if (gaps != 0) fail("egress stalled inside a frame at line rate");
+  endtask
+
   function automatic void keep_backlogged();
     if (queues[5].size() < 3) enqueue(5);
     if (queues[0].size() < 3) enqueue(0);
@@ -834,6 +929,7 @@ module tb_tx
     foreach (last_started[q]) last_started[q] = -1;
     foreach (sent_by_queue[q]) sent_by_queue[q] = 0;
     pause_fixed = 1'b0;
+    read_always = 1'b0;
     selected_before = '0;
     for (int p = 0; p < NUM_OUT; p++) begin
       below_before[p] = 1'b0;
@@ -878,6 +974,10 @@ module tb_tx
 
     if ($test$plusargs("PAUSED_PRIORITY")) begin
       paused_priority();
+      finish();
+    end
+    if ($test$plusargs("COPIES")) begin
+      copies();
       finish();
     end
 
