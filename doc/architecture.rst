@@ -77,7 +77,7 @@ Unit notes
 * Writes are steered to the idle bank with the most free cells. A write whose bank cannot be written in its cycle waits one cycle in the direction's holding register. When the free cells are concentrated in one bank, the write path stalls for at most five cycles in a row, and the merge FIFOs absorb it.
 * The queue manager keeps two frame registers per queue, the head and one look-ahead frame, refilled from the descriptor and frame-link memories one read per cycle per direction. One queue can be popped in two consecutive cycles and then every other cycle.
 * The scheduler takes each queue's frame count as well as its head, because the head register is briefly invalid after a pop while the look-ahead refills. Strict priority and deficit refills are decided on backlogged queues, so such a gap neither lets a lower strict queue ahead nor refills deficits early.
-* Each egress port keeps its selected frames in a FIFO of two frames per queue rather than one per class, so a selected frame of a paused priority holds back only its own queue. The start takes the highest-priority strict head that may start, and otherwise the next other head in round-robin order. The look-ahead adds the beats of the frames started and not yet sent to those of the selected frames of unpaused priorities, each term capped at the threshold, so the sum is 7 bits wide. The comparison is registered to keep the sum out of the selection path, so the look-ahead stays closed in the cycle after a selection and in the cycle a pause is cleared, which makes it open a cycle late at worst and never early.
+* Each egress port keeps its selected frames in a FIFO of two frames per queue rather than one per class, so a selected frame of a paused priority holds back only its own queue. A queue whose FIFO is full is shown to its scheduler as if its head were not ready, so that the selection needs no check of room after the scheduler's choice. The start takes the highest-priority strict head that may start, and otherwise the next other head in round-robin order. The look-ahead adds the beats of the frames started and not yet sent to those of the selected frames of unpaused priorities, each term capped at the threshold, so the sum is 7 bits wide. The comparison is registered to keep the sum out of the selection path, so the look-ahead stays closed in the cycle after a selection and in the cycle a pause is cleared, which makes it open a cycle late at worst and never early.
 * Multicast copies carry the number of unicast frames enqueued to their queue before them, instead of a per-direction sequence number on every element, which gives the same arrival order without a sequence memory for unicast frames and cannot wrap while a paused queue holds its head.
 * The carve visits the queue minimums, reservations, headroom limits, pools and headroom region in turn, two cycles each, so a pass takes 362 cycles. A growth therefore waits up to a pass even when its pool has room, and up to two when its pool or the region must grow first, because those come last.
 * Remap holds park every frame of the held flow whose epoch is not older than the hold's, so a further commit cannot let the flow pass its parked frames. The epochs are compared in serial order on 16 bits, so the commit check refuses a commit while a hold 32,768 or more epochs old stands, rather than widening the epoch.

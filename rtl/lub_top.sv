@@ -220,6 +220,7 @@ module lub_top
   logic            [  NUM_PORTS-1:0]                  sel_strict;
   logic            [  NUM_PORTS-1:0]                  sel_ready;
   logic            [  NUM_PORTS-1:0]                  lookahead_ok;
+  logic            [ NUM_QUEUES-1:0]                  sel_room;
   logic            [ NUM_QUEUES-1:0]                  head_valid;
   logic            [ NUM_QUEUES-1:0][FRAME_LEN_W-1:0] head_len;
   logic            [  NUM_PORTS-1:0][  NUM_PRIOS-1:0] pause_q;
@@ -560,7 +561,7 @@ module lub_top
     ) u_sched (
         .clk_i         (clk_i),
         .rst_ni        (core_rst_n),
-        .head_valid_i  (head_valid[p*NUM_PRIOS+:NUM_PRIOS]),
+        .head_valid_i  (head_valid[p*NUM_PRIOS+:NUM_PRIOS] & sel_room[p*NUM_PRIOS+:NUM_PRIOS]),
         .head_len_i    (head_len[p*NUM_PRIOS+:NUM_PRIOS]),
         .queue_frames_i(queue_frames[p*NUM_PRIOS+:NUM_PRIOS]),
         .pause_i       (pause_q[p]),
@@ -592,6 +593,7 @@ module lub_top
       .sel_strict_i    (sel_strict[NUM_PORTS-1:NUM_RU]),
       .sel_ready_o     (sel_ready[NUM_PORTS-1:NUM_RU]),
       .lookahead_ok_o  (lookahead_ok[NUM_PORTS-1:NUM_RU]),
+      .room_o          (sel_room[NUM_QUEUES-1:DL_NQ]),
       .head_i          (ul_head),
       .pop_valid_o     (ul_pop_valid),
       .pop_queue_o     (ul_pop_queue),
@@ -646,6 +648,7 @@ module lub_top
       .sel_strict_i    (sel_strict[NUM_RU-1:0]),
       .sel_ready_o     (sel_ready[NUM_RU-1:0]),
       .lookahead_ok_o  (lookahead_ok[NUM_RU-1:0]),
+      .room_o          (sel_room[DL_NQ-1:0]),
       .head_i          (dl_head),
       .pop_valid_o     (dl_pop_valid),
       .pop_queue_o     (dl_pop_queue),

@@ -21,6 +21,7 @@ module lub_tx
     input  logic         [NUM_OUT-1:0]                  sel_strict_i,
     output logic         [NUM_OUT-1:0]                  sel_ready_o,
     output logic         [NUM_OUT-1:0]                  lookahead_ok_o,
+    output logic         [     NQ-1:0]                  room_o,
     // queue manager
     input  lub_frame_t   [     NQ-1:0]                  head_i,
     output logic                                        pop_valid_o,
@@ -106,10 +107,13 @@ module lub_tx
   always_comb begin
     for (int p = 0; p < NUM_OUT; p++) begin
       port_frame[p] = head_i[p*NUM_PRIOS+int'(sel_prio_i[p])];
-      sel_req[p] = sel_valid_i[p] && room[p][sel_prio_i[p]];
+      sel_req[p] = sel_valid_i[p];
     end
   end
 
+  // the schedulers offer only queues with room, which keeps the selected priority out of the
+  // request path
+  assign room_o = room;
   assign sel_strict_req = sel_req & sel_strict_i;
   assign sel_arb_req = (sel_strict_req != '0) ? sel_strict_req : sel_req;
 
@@ -268,6 +272,10 @@ module lub_tx
   end
 
   assign out_frames_o = out_frames_q;
+
+  for (genvar p = 0; p < NUM_OUT; p++) begin : g_room
+    `LUB_ASSERT(SelectionHasRoom, sel_valid_i[p] |-> room[p][sel_prio_i[p]])
+  end
 
   `LUB_ASSERT(OneSelection, $onehot0(sel_ready_o))
   `LUB_ASSERT(SelectionOnValid, (sel_ready_o & ~sel_valid_i) == '0)

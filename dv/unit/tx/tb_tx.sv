@@ -71,6 +71,7 @@ module tb_tx
   logic         [NUM_OUT-1:0]                  sel_strict;
   logic         [NUM_OUT-1:0]                  sel_ready;
   logic         [NUM_OUT-1:0]                  lookahead_ok;
+  logic         [     NQ-1:0]                  room;
   lub_frame_t   [     NQ-1:0]                  head;
   logic                                        pop_valid;
   logic         [   LQ_W-1:0]                  pop_queue;
@@ -122,6 +123,7 @@ module tb_tx
       .sel_strict_i    (sel_strict),
       .sel_ready_o     (sel_ready),
       .lookahead_ok_o  (lookahead_ok),
+      .room_o          (room),
       .head_i          (head),
       .pop_valid_o     (pop_valid),
       .pop_queue_o     (pop_queue),
@@ -323,7 +325,8 @@ module tb_tx
     end
   endfunction
 
-  // what a scheduler would offer: strict first, others only with look-ahead
+  // what a scheduler would offer: strict first, others only with look-ahead, and only queues
+  // with room, as if a full queue's head were not ready
   function automatic void select();
     for (int p = 0; p < NUM_OUT; p++) begin
       int strict_pick = -1;
@@ -336,10 +339,10 @@ module tb_tx
         int queue = p * NUM_PRIOS + prio;
         if (queues[queue].size() == 0 || pause[p][prio]) continue;
         if (strict_queue[prio]) strict_pick = prio;
-        else others.push_back(prio);
+        else if (room[queue]) others.push_back(prio);
       end
       if (strict_pick >= 0) begin
-        sel_valid[p]  = 1'b1;
+        sel_valid[p]  = room[p*NUM_PRIOS+strict_pick];
         sel_prio[p]   = PRIO_W'(strict_pick);
         sel_strict[p] = 1'b1;
       end else if (others.size() != 0 && lookahead_ok[p]) begin
