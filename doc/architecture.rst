@@ -50,7 +50,7 @@ Units
      - Strict priority, deficit round robin and shapers per egress port.
    * - lub_tx
      - 2
-     - Selected-frame FIFOs, the read engine of the direction, egress FIFOs and unpacking per port.
+     - Selected-frame FIFOs per queue, the read engine of the direction, egress FIFOs and unpacking per port.
    * - lub_recfg
      - 1
      - Epoch commit, crossing detection, replay trigger, holds, flushes and the partition load.
@@ -77,6 +77,7 @@ Unit notes
 * Writes are steered to the idle bank with the most free cells. A write whose bank cannot be written in its cycle waits one cycle in the direction's holding register. When the free cells are concentrated in one bank, the write path stalls for at most five cycles in a row, and the merge FIFOs absorb it.
 * The queue manager keeps two frame registers per queue, the head and one look-ahead frame, refilled from the descriptor and frame-link memories one read per cycle per direction. One queue can be popped in two consecutive cycles and then every other cycle.
 * The scheduler takes each queue's frame count as well as its head, because the head register is briefly invalid after a pop while the look-ahead refills. Strict priority and deficit refills are decided on backlogged queues, so such a gap neither lets a lower strict queue ahead nor refills deficits early.
+* Each egress port keeps its selected frames in a FIFO of two frames per queue rather than one per class, so a selected frame of a paused priority holds back only its own queue. A queue whose FIFO is full is shown to its scheduler as if its head were not ready, so that the selection needs no check of room after the scheduler's choice. The start takes the highest-priority strict head that may start, and otherwise the next other head in round-robin order. The look-ahead adds the beats of the frames started and not yet sent to those of the selected frames of unpaused priorities, each term capped at the threshold, so the sum is 7 bits wide. The comparison is registered to keep the sum out of the selection path, so the look-ahead stays closed in the cycle after a selection and in the cycle a pause is cleared, which makes it open a cycle late at worst and never early.
 * Multicast copies carry the number of unicast frames enqueued to their queue before them, instead of a per-direction sequence number on every element, which gives the same arrival order without a sequence memory for unicast frames and cannot wrap while a paused queue holds its head.
 * Admission decides the copies of a multicast frame at its first cell, all members in the cycle of the cell's budget check, against copy counts held in registers per RU port (reservation, headroom, lossy and total) and per DU port-priority (lossless copies and those in headroom). A copy is refused while its port holds 1,024 copies, so a copy linked at the end of its frame always finds a free descriptor. The room of the reservation and of the lossy copies also compares the copies outside copy headroom, counted in a register of their own, with 1,024 less COPY_HEADROOM held in a register, so the decision waits on one comparator per budget as before. The copy state of a DU port-priority compares its lossless copies with both thresholds of PP_THRESH. The check of a free descriptor at the end of a frame stays as a backstop for smaller copy memories.
 * Each copy's budget (headroom bit, lossless bit, ingress port and class) is written beside its descriptor in a memory of the copy unit, and read back and returned to admission when the descriptor is freed, after a pop or after the walker fetched the flushed copy. A port frees at most one descriptor per cycle, so each port has one return path.
@@ -159,35 +160,50 @@ The worst frame size is 129 bytes, which needs two cells for 149 bytes on the wi
 Residence-time budget
 ---------------------
 
-The bound for a lossless frame is 40 cycles from its last beat in to its first beat out, plus the port time of the frames ahead of it (see the interface specification). The 40 cycles cover the worst path with nothing ahead.
+The bound for a lossless frame is 40 cycles from its last beat in to its first beat out, plus the port time of the frames ahead of it (see the interface specification). The 40 cycles cover the worst path with nothing ahead, which differs between the directions in the merge and in the copies of a multicast frame.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Cycles
+     - Uplink
+     - Downlink
    * - rx close of the last cell and FIFO write
      - 2
-   * - merge wait, eight RU ports closing 16 cells in two cycles
+     - 2
+   * - merge wait
      - 16
+     - 4
    * - classification pipeline
+     - 3
      - 3
    * - admission
      - 2
+     - 2
    * - allocation, possible held write, buffer write
+     - 2
      - 2
    * - enqueue and head update
      - 1
+     - 1
    * - scheduler selection
      - 2
+     - 2
+   * - the other copies of a multicast frame
+     - 0
+     - 10
    * - start
+     - 1
      - 1
    * - read issue, possible retry, bank port register, bank read
      - 5
+     - 5
    * - tx FIFO and first beat
+     - 2
      - 2
    * - total
      - 36
+     - 34
 
 The remaining 4 cycles are margin.
 
@@ -262,3 +278,4 @@ Synthesis of the full-size default build at the slow corner (``make synth``) gav
      - -125.9
 
 The paths that remain run from the shaper rate of the queue configuration through the token-bucket sums, from the chosen side list of a released hold to the queue counts of the downlink queue manager, from the DU ingress tkeep through the byte count to the frame fields and the receive counters, and from the held-bank register of the allocator to its free counts.
+The uplink merge wait is that of eight RU ports closing 16 cells in two cycles. On the downlink two DU ports that end 129-byte frames in the same cycles close four cells in two cycles, so the last of them waits at most three cycles in the merge. The copies of a multicast frame are linked to their queues in one cycle, and the read engine accepts one selection per cycle, so the last of eight copies is selected seven cycles after the first. The first reads of the copies follow in the same order, because the engine's round robin favours the port after the one it served last, so the continuing reads of the copies already started do not come between them. All copies read the same bank, and a retried read holds the engine for a cycle. Since a tie between the directions alternates, at most every other copy is retried, which adds up to three cycles for the copies ahead of the last. The remaining margin is 4 cycles on the uplink and 6 on the downlink.
