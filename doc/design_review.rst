@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases numbered R1 to R5. The table keeps each fault they could show, its severity, the change made, and the test or run that covers it. A test named here is described in the verification plan, whose known-issues list says which of them do not yet pass.
+The architecture was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases numbered R1 to R5, and a review of the multicast copy budgets and of the remap holds of multicast destinations added M1 to M9. The table keeps each fault they could show, its severity, the change made, and the test or run that covers it. A test named here is described in the verification plan, whose known-issues list says which of them do not yet pass.
 
 .. list-table::
    :header-rows: 1
@@ -97,3 +97,48 @@ The architecture was reviewed before design work by reviewers who had no part in
      - corruption
      - After each core reset every ingress port discards beats up to and including the first tlast.
      - review_reset_cut_frame, reset_core_mid_traffic
+   * - M1
+     - RU port 0 has COPY_RESV 100, COPY_HEADROOM 100 and COPY_LOSSY 824, and holds 824 lossy and 50 lossless copies. Software lowers COPY_LOSSY to 324 and raises COPY_RESV to 600. The next 150 lossless copies go to the reservation with no XOFF, and the 151st finds 1,024 copies held and is refused.
+     - lossless loss
+     - A copy outside copy headroom is taken only while the port's reservation and lossy copies plus COPY_HEADROOM stay below 1,024, so the unused copy headroom is always backed by free descriptors, and the review case goes to copy headroom and raises XOFF before any refusal.
+     - adm_smoke
+   * - M2
+     - A port or queue disabled while a remap hold stands keeps the frames and copies parked for it on the hold, so after the wait its COPY_USED is not zero and FREE_CELLS is below 16,384 until the hold's old queue is released.
+     - wrong register value, cells not returned
+     - None yet. Listed as a known issue.
+     - no test yet
+   * - M3
+     - One commit removes a flow entry and stages a PCP entry of the same port. The rule against a PCP entry over a flow hold covers holds from earlier commits only, so the flow's newer frames can reach a new fallback queue ahead of its older frames.
+     - reorder
+     - None yet. Listed as a known issue.
+     - no test yet
+   * - M4
+     - A flow entry is removed while the port's PCP entries name several destinations. The removal gets no hold, and the flow's newer frames can pass older ones queued in a paused queue.
+     - reorder
+     - None yet. A hold has one new destination, and the log row of a removal does not name the PCP of the flow's frames. Listed as a known issue.
+     - no test yet
+   * - M5
+     - The fences of a hold count the frames of every flow in its old queues, so a lossless flow held behind a lossy round-robin queue of 500 large frames stays parked for about 97,000 cycles.
+     - missed target
+     - None. The residence bound of the specification is stated without a remap hold on the frame's flow, and the time a hold stands is stated in the specification (Remap holds). Listed as a known issue.
+     - recfg_random measures the holds
+   * - M6
+     - Whether a frame parked on a hold counts as enqueued for crossing, completion and the drain point was not stated. Read literally, a hold whose old queue stays paused would keep its port from ever crossing.
+     - ambiguity
+     - The specification now defines a frame's outcome as its enqueue, its wait on a hold, or its drop, as built.
+     - recfg_epoch_wrap
+   * - M7
+     - Copies parked on a hold for a long time would keep the order stamp of the parking cycle, and be taken as older than unicast frames enqueued while they waited.
+     - reorder
+     - No change needed. The first copy of a spliced side list takes the stamp of the release cycle, and the copies behind it inherit it.
+     - remap_unicast_group, remap_removal_group
+   * - M8
+     - A drained port's multicast cells are still held by the copies of another member port, so the stated return of a drain's cells could not be met, and application could wait on another port's pause.
+     - ambiguity
+     - The specification states that application waits for the disabled port's copies to be flushed and counted, not for cells held by other members, and that the return bound covers cells whose last copy is flushed.
+     - mcast_drain_applied, mcast_drain_depth
+   * - M9
+     - With the first reset copy budgets (COPY_RESV 1,024, COPY_HEADROOM 0, COPY_LOSSY 1,024) a paused member port could fill with lossless copies from both DU ports below the cell XOFF threshold, and the next was refused with no XOFF.
+     - lossless loss
+     - The reset budgets are now 512, 256 and 256, and the copy state of XOFF is also set when PP_COPIES reaches the XOFF threshold of PP_THRESH.
+     - adm_smoke

@@ -418,10 +418,10 @@ Commit timing
      - end of the checks
      - EPOCH increments in the next cycle, and every frame whose first beat is accepted after that takes the new epoch, on every port. The staged partition is loaded for carving, the port enables and multicast groups take effect for frames of the new epoch, and the queue enables take effect at once. The holds of the commit become active. CROSS_TIME of every port reads 0xFFFF.
    * - crossing of a named port
-     - its ingress has no frame of the old epoch between first beat and enqueue or drop, and its egress has been between frames at least once since the acceptance
+     - its ingress has no frame of the old epoch between first beat and its outcome, and its egress has been between frames at least once since the acceptance
      - CROSS_TIME of the port holds the core cycles since acceptance, saturating at 0xFFFE.
    * - completion
-     - every frame of the old epoch on every port has been enqueued or dropped, and the staging log has been copied into the old bank
+     - every frame of the old epoch on every port has reached its outcome, and the staging log has been copied into the old bank
      - Staging is open again.
    * - application
      - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty and the walker has taken every frame and copy flushed from them (see Enables and flushes)
@@ -436,7 +436,7 @@ A staged entry gives a remap hold, so that the order of its flow is kept on ever
 
 While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table and match no flow hold) whose epoch is the commit's or a later one wait on the hold instead of entering their queues. A flow hold also takes the frames of its flow that miss the flow table and are bound for its new destination, as after the removal of the flow's entry. A multicast frame waits as its copies, one for each member port, which are fixed at its first cell as for every multicast frame, and its cells are returned when its last copy has been read or flushed.
 
-The drain point of a commit is the first cycle after its acceptance in which no frame of an older epoch is between its first beat and its enqueue or drop, on any port. The number of frames enqueued to each old queue up to the drain point becomes the hold's fence for that queue. A multicast copy counts as a frame of its queue, and frames that waited on a hold count when they are appended. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. A queue's frames leave it in the order they were enqueued, so an old queue reaches its fence when every frame that was in it at the drain point has left for good. When every old queue has reached its fence, the hold is released. Its waiting frames are then appended in their order of arrival to their queues in one step, the unicast frames to the new queue and the copies of each member port to the queue of the class on that port, and later frames go to their queues directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
+The outcome of a frame is its enqueue, its wait on a hold, or its drop, so a frame parked on a hold is no longer in flight. The drain point of a commit is the first cycle after its acceptance in which no frame of an older epoch is between its first beat and its outcome, on any port. The number of frames enqueued to each old queue up to the drain point becomes the hold's fence for that queue. A multicast copy counts as a frame of its queue, and frames that waited on a hold count when they are appended. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. A queue's frames leave it in the order they were enqueued, so an old queue reaches its fence when every frame that was in it at the drain point has left for good. When every old queue has reached its fence, the hold is released. Its waiting frames are then appended in their order of arrival to their queues in one step, the unicast frames to the new queue and the copies of each member port to the queue of the class on that port, and later frames go to their queues directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
 
 The fences count the frames of every flow, so a hold stands as long as its old queues take to send what they held at the drain point. That time has no limit while an old queue is paused or its port's egress is not taken, and it reaches tens of thousands of cycles for a round-robin queue of an RU port that is sent more than its line rate. The hold is released at most 4 cycles after the later of the drain point and the cycle in which the last frame counted by its fences left for good. In each cycle after that in which no frame of its direction with cells in the buffer reaches its enqueue, wait or discard, the queue manager of the direction appends the waiting frames of one released hold, and that hold ends 2 cycles after its append. Until it ends, a hold refuses commits as listed under Commit checks. A commit is refused on account of a hold that stands from the write of COMMIT until CHECKING clears, and not on account of one that ended before the write. A hold that ends while CHECKING is set may refuse the commit or not.
 
