@@ -21,9 +21,17 @@ module tb_tx
   // look-ahead threshold, the select-to-first-beat latency in beats
   localparam int LOOKAHEAD_BEATS = 8;
   localparam int LINE_BITS = (DATA_W == RU_DATA_W) ? 63 : 250;
+  localparam int unsigned PAUSED_PRIO = 6;
+  localparam int unsigned PAUSE_CYCLES = 4000;
+  localparam real PAUSED_LINE_SHARE = 0.95;
+  // selection to first beat, and one cycle for each other copy selected ahead
+  localparam int unsigned COPY_LIMIT = 8 + NUM_OUT - 1;
+  localparam int unsigned COPY_ROUNDS = 40;
 
   class frame_c;
     int id;
+    int data_id;
+    int key;
     int queue;
     int port;
     int prio;
@@ -42,7 +50,7 @@ module tb_tx
     int first_beat_cycle;
 
     function byte data_byte(int i);
-      return byte'(id * 37 + i * 11 + (i >> 8));
+      return byte'(data_id * 37 + i * 11 + (i >> 8));
     endfunction
   endclass
 
@@ -63,6 +71,7 @@ module tb_tx
   logic         [NUM_OUT-1:0]                  sel_strict;
   logic         [NUM_OUT-1:0]                  sel_ready;
   logic         [NUM_OUT-1:0]                  lookahead_ok;
+  logic         [     NQ-1:0]                  room;
   lub_frame_t   [     NQ-1:0]                  head;
   logic                                        pop_valid;
   logic         [   LQ_W-1:0]                  pop_queue;
@@ -114,6 +123,7 @@ module tb_tx
       .sel_strict_i    (sel_strict),
       .sel_ready_o     (sel_ready),
       .lookahead_ok_o  (lookahead_ok),
+      .room_o          (room),
       .head_i          (head),
       .pop_valid_o     (pop_valid),
       .pop_queue_o     (pop_queue),
@@ -156,6 +166,8 @@ module tb_tx
   frame_c queues[NQ][$];
   frame_c by_first[int];
   frame_c cell_frame[int];
+  frame_c copy_of[int];
+  int reads_left[int];
   int cell_index[int];
   logic [CELL_W-1:0] cells[int];
   lub_ptr_t free_ptrs[$];
@@ -179,6 +191,14 @@ module tb_tx
   int enable_at[NUM_OUT];
   int pending_beats[NUM_OUT];
   int start_now;
+  int last_started[NQ];
+  bit below_before[NUM_OUT];
+  int pending_before[NUM_OUT];
+  logic [NUM_OUT-1:0] selected_before;
+  bit sink_stop[NUM_OUT];
+  bit pause_fixed;
+  bit read_always;
+  int port_beats[NUM_OUT];
 
   // run state and results
   int cycle;
@@ -191,6 +211,7 @@ module tb_tx
   int sink_credit[NUM_OUT];
   int gaps;
   int frames_sent;
+  int sent_by_queue[NQ];
   int frames_returned;
   int frames_flushed;
   int cells_released;
@@ -222,15 +243,16 @@ module tb_tx
   endfunction
 
   // a new frame, stored in cells and linked at the tail of a queue
-  function automatic void enqueue(int queue);
+  function automatic void enqueue(int queue, int len = 0);
     frame_c frame = new();
     int ncells;
     frame.id = next_id++;
+    frame.data_id = frame.id;
     frame.first_beat_cycle = -1;
     frame.queue = queue;
     frame.port = queue / NUM_PRIOS;
     frame.prio = queue % NUM_PRIOS;
-    frame.len = draw_len();
+    frame.len = (len != 0) ? len : draw_len();
     ncells = (frame.len + CELL_BYTES - 1) / CELL_BYTES;
     if (free_ptrs.size() < ncells) return;
     for (int c = 0; c < ncells; c++) begin
@@ -258,8 +280,38 @@ module tb_tx
     frame.head.desc.mcast = ($urandom_range(9) == 0);
     frame.head.desc.members = NUM_RU'($urandom);
     frame.head.desc.ts = ($urandom_range(49) == 0) ? now - 70000 : now - $urandom_range(40);
-    by_first[int'(frame.ptrs[0])] = frame;
+    frame.key = int'(frame.ptrs[0]);
+    by_first[frame.key] = frame;
     queues[queue].push_back(frame);
+  endfunction
+
+  // a lossless frame stored once and queued as a copy on every port, as the queue manager
+  // links the copies of a multicast frame in one cycle
+  function automatic void enqueue_copies(int prio, int len);
+    frame_c base;
+    enqueue(prio, len);
+    base = queues[prio][$];
+    base.head.desc.mcast = 1'b1;
+    base.head.desc.members = NUM_RU'((1 << NUM_OUT) - 1);
+    base.head.desc.ts = now;
+    foreach (base.ptrs[c]) reads_left[int'(base.ptrs[c])] = NUM_OUT;
+    for (int p = 1; p < NUM_OUT; p++) begin
+      frame_c copy = new();
+      copy.id = next_id++;
+      copy.data_id = base.data_id;
+      copy.first_beat_cycle = -1;
+      copy.queue = p * NUM_PRIOS + prio;
+      copy.port = p;
+      copy.prio = prio;
+      copy.len = base.len;
+      copy.ptrs = base.ptrs;
+      copy.budgets = base.budgets;
+      copy.head = base.head;
+      copy.key = int'(base.ptrs[0]) + (p + 1) * int'(NUM_CELLS);
+      foreach (copy.ptrs[c]) copy_of[int'(copy.ptrs[c])*NUM_OUT+p] = copy;
+      by_first[copy.key] = copy;
+      queues[copy.queue].push_back(copy);
+    end
   endfunction
 
   function automatic int beats(int len);
@@ -273,7 +325,8 @@ module tb_tx
     end
   endfunction
 
-  // what a scheduler would offer: strict first, others only with look-ahead
+  // what a scheduler would offer: strict first, others only with look-ahead, and only queues
+  // with room, as if a full queue's head were not ready
   function automatic void select();
     for (int p = 0; p < NUM_OUT; p++) begin
       int strict_pick = -1;
@@ -286,10 +339,10 @@ module tb_tx
         int queue = p * NUM_PRIOS + prio;
         if (queues[queue].size() == 0 || pause[p][prio]) continue;
         if (strict_queue[prio]) strict_pick = prio;
-        else others.push_back(prio);
+        else if (room[queue]) others.push_back(prio);
       end
       if (strict_pick >= 0) begin
-        sel_valid[p]  = 1'b1;
+        sel_valid[p]  = room[p*NUM_PRIOS+strict_pick];
         sel_prio[p]   = PRIO_W'(strict_pick);
         sel_strict[p] = 1'b1;
       end else if (others.size() != 0 && lookahead_ok[p]) begin
@@ -303,10 +356,13 @@ module tb_tx
   function automatic void check_engine();
     if (rd_valid && !held_read) begin
       frame_c frame;
+      int read_key;
       if (!cell_frame.exists(int'(rd_ptr))) begin
         fail($sformatf("read of cell %0d that holds no frame", rd_ptr));
       end else begin
         frame = cell_frame[int'(rd_ptr)];
+        read_key = int'(rd_ptr) * NUM_OUT + int'(rd_tag) - int'(PORT_BASE);
+        if (copy_of.exists(read_key)) frame = copy_of[read_key];
         if (32'(rd_tag) != PORT_BASE + frame.port) fail("read tag is not the frame's port");
         if (rd_lossless !== frame.head.desc.acct.lossless) fail("read lossless flag differs");
         if (cell_index[int'(rd_ptr)] == 0 && !frame.started) begin
@@ -319,6 +375,9 @@ module tb_tx
             fail($sformatf("frame %0d started on a disabled port", frame.id));
           if (pause_before[frame.port][frame.prio])
             fail($sformatf("frame %0d started while paused", frame.id));
+          if (frame.id < last_started[frame.queue])
+            fail($sformatf("frame %0d started after a later frame of its queue", frame.id));
+          last_started[frame.queue] = frame.id;
           frame.started = 1'b1;
           on_wire[frame.port].push_back(frame);
         end
@@ -342,8 +401,12 @@ module tb_tx
           if (rel.mcast != frame.head.desc.mcast) fail("release multicast flag differs");
           if (rel_members != frame.head.desc.members) fail("release members differ");
           if (rel.last != (index == frame.ptrs.size() - 1)) fail("release last flag differs");
-          cell_frame.delete(int'(read.ptr));
-          free_ptrs.push_back(read.ptr);
+          if (reads_left.exists(int'(read.ptr))) reads_left[int'(read.ptr)]--;
+          if (!reads_left.exists(int'(read.ptr)) || reads_left[int'(read.ptr)] == 0) begin
+            reads_left.delete(int'(read.ptr));
+            cell_frame.delete(int'(read.ptr));
+            free_ptrs.push_back(read.ptr);
+          end
         end else begin
           fail($sformatf("release of cell %0d that holds no frame", read.ptr));
         end
@@ -369,6 +432,31 @@ module tb_tx
         by_first.delete(int'(ret_frame.first));
         free_frame(frame);
       end
+    end
+  endfunction
+
+  // beats still to send, less those of selected frames of a paused priority, as they stood in
+  // the cycle before, and no look-ahead right after a selection or a pause cleared
+  function automatic void check_lookahead();
+    int pending[NUM_OUT];
+    for (int p = 0; p < NUM_OUT; p++) pending[p] = pending_beats[p];
+    foreach (by_first[key]) begin
+      frame_c frame = by_first[key];
+      if (frame.popped && !frame.started && !frame.returned && pause[frame.port][frame.prio])
+        pending[frame.port] -= beats(frame.len);
+    end
+    for (int p = 0; p < NUM_OUT; p++) begin
+      bit expect_ok = below_before[p] && !selected_before[p] && ((pause_before[p] & ~pause[p]) == '0);
+      if (lookahead_ok[p] !== expect_ok) begin
+        fail($sformatf(
+             "port %0d look-ahead %b with %0d beats to send the cycle before",
+             p,
+             lookahead_ok[p],
+             pending_before[p]
+             ));
+      end
+      below_before[p]   = (pending[p] < LOOKAHEAD_BEATS);
+      pending_before[p] = pending[p];
     end
   endfunction
 
@@ -413,7 +501,10 @@ module tb_tx
       end else if (m_tuser[p] != '0) begin
         fail($sformatf("port %0d tuser set after the first beat", p));
       end
-      if (m_tready[p]) check_beat(p, frame);
+      if (m_tready[p]) begin
+        port_beats[p]++;
+        check_beat(p, frame);
+      end
     end
   endfunction
 
@@ -447,7 +538,8 @@ module tb_tx
       frame.done = 1'b1;
       unsent[p]--;
       frames_sent++;
-      by_first.delete(int'(frame.ptrs[0]));
+      sent_by_queue[frame.queue]++;
+      by_first.delete(frame.key);
       if (frame.idle_at_pop) begin
         int latency = frame.first_beat_cycle - frame.pop_cycle;
         idle_count++;
@@ -503,7 +595,7 @@ module tb_tx
     for (int q = 0; q < int'(NQ); q++) begin
       head[q] = (queues[q].size() != 0) ? queues[q][0].head : '0;
     end
-    rd_ready = held_read || ($urandom_range(99) < 85);
+    rd_ready = held_read || read_always || ($urandom_range(99) < 85);
     for (int p = 0; p < NUM_OUT; p++) begin
       if (line_rate) begin
         sink_credit[p] += LINE_BITS;
@@ -513,6 +605,7 @@ module tb_tx
       end else begin
         m_tready[p] = ($urandom_range(99) < 80);
       end
+      if (sink_stop[p]) m_tready[p] = 1'b0;
       if (line_rate && mid_frame[p] && !m_tvalid[p]) gaps++;
     end
 
@@ -530,20 +623,8 @@ module tb_tx
     end
 
     #1;
-    // a frame on the return output left the port's count in the cycle before
-    for (int p = 0; p < NUM_OUT; p++) begin
-      int pending = pending_beats[p];
-      if (ret_valid && by_first.exists(
-              int'(ret_frame.first)
-          ) && by_first[int'(ret_frame.first)].port == p) begin
-        pending -= beats(int'(ret_frame.desc.len));
-      end
-      if (lookahead_ok[p] !== (pending < LOOKAHEAD_BEATS)) begin
-        fail($sformatf("port %0d look-ahead %b with %0d beats to send", p, lookahead_ok[p], pending
-             ));
-      end
-    end
     check_engine();
+    check_lookahead();
     check_streams();
     pop_seen = pop_valid;
     pop_seen_queue = int'(pop_queue);
@@ -559,7 +640,9 @@ module tb_tx
     cycle++;
 
     // queue manager: pop, then flush, then new frames
+    selected_before = '0;
     if (pop_seen) begin
+      selected_before[pop_seen_queue/NUM_PRIOS] = 1'b1;
       int queue = pop_seen_queue;
       if (!sel_seen_valid[queue/NUM_PRIOS] || sel_seen_prio[queue/NUM_PRIOS] != PRIO_W'(queue % NUM_PRIOS)) begin
         fail("pop of a queue that was not selected");
@@ -579,7 +662,7 @@ module tb_tx
       int queue = int'(flush_queue);
       while (queues[queue].size() != 0) begin
         frame_c frame = queues[queue].pop_front();
-        by_first.delete(int'(frame.ptrs[0]));
+        by_first.delete(frame.key);
         free_frame(frame);
         frames_flushed++;
       end
@@ -651,7 +734,7 @@ module tb_tx
     for (int i = 0; i < cycles; i++) begin
       flush_valid  = 1'b0;
       flush_wanted = disturb && ($urandom_range(149) == 0);
-      if ($urandom_range(99) < 2) begin
+      if (!pause_fixed && $urandom_range(99) < 2) begin
         int p = $urandom_range(NUM_OUT - 1);
         int prio = $urandom_range(NUM_PRIOS - 1);
         pause[p][prio] = disturb ? !pause[p][prio] : 1'b0;
@@ -687,12 +770,147 @@ module tb_tx
     run(20);
   endtask
 
+  // frames of a paused strict priority selected on port 0 while priorities 5 and 0 of the port
+  // stay backlogged: the port must carry them at line rate until the pause lifts
+  task automatic paused_priority();
+    int  waiting;
+    int  beats_before;
+    int  sent_before  [NUM_PRIOS];
+    real ratio;
+    generate_traffic = 1'b0;
+    disturb = 1'b0;
+    line_rate = 1'b1;
+    pause = '0;
+    pause_fixed = 1'b1;
+
+    sink_stop[0] = 1'b1;
+    for (int i = 0; i < 24; i++) enqueue(PAUSED_PRIO, $urandom_range(512, 64));
+    run(200);
+    pause[0][PAUSED_PRIO] = 1'b1;
+    run(1);
+    waiting = 0;
+    foreach (by_first[key]) begin
+      frame_c frame = by_first[key];
+      if (frame.queue == PAUSED_PRIO && frame.popped && !frame.started) waiting++;
+    end
+    $display("frames of priority %0d selected and waiting at the pause: %0d", PAUSED_PRIO, waiting);
+    if (waiting == 0) fail("no selected frame waits at the pause");
+    sink_stop[0] = 1'b0;
+
+    // let the frames started before the pause leave, then measure
+    for (int i = 0; i < 400; i++) begin
+      keep_backlogged();
+      run(1);
+    end
+    beats_before = port_beats[0];
+    foreach (sent_before[prio]) sent_before[prio] = sent_count(prio);
+    for (int i = 0; i < int'(PAUSE_CYCLES); i++) begin
+      keep_backlogged();
+      run(1);
+    end
+    ratio = real'(port_beats[0] - beats_before) * real'(DATA_W) / (real'(PAUSE_CYCLES) * LINE_BITS);
+    $display(
+        "port 0 while priority %0d is paused: %0.1f %% of line rate, %0d and %0d frames of priorities 5 and 0",
+        PAUSED_PRIO, 100.0 * ratio, sent_count(5) - sent_before[5], sent_count(0) - sent_before[0]);
+    if (ratio < PAUSED_LINE_SHARE) fail("port 0 fell below line rate behind the paused priority");
+    if (sent_count(5) == sent_before[5] || sent_count(0) == sent_before[0])
+      fail("a priority that was not paused did not leave");
+    if (sent_count(PAUSED_PRIO) != sent_before[PAUSED_PRIO])
+      fail("a frame of the paused priority left");
+
+    // the pause lifts and the paused queue drains in its order
+    pause[0][PAUSED_PRIO] = 1'b0;
+    pause_fixed = 1'b0;
+    drain();
+    if (sent_count(PAUSED_PRIO) != 24) fail("the paused queue did not drain");
+    line_rate = 1'b0;
+    if (gaps != 0) fail("egress stalled inside a frame at line rate");
+  endtask
+
+  // copies of one lossless frame offered on every idle port in one cycle, the buffer taking
+  // every read at once
+  task automatic copies();
+    int worst;
+    int spread_worst;
+    generate_traffic = 1'b0;
+    disturb = 1'b0;
+    line_rate = 1'b1;
+    pause = '0;
+    pause_fixed = 1'b1;
+    read_always = 1'b1;
+    worst = 0;
+    spread_worst = 0;
+    for (int round = 0; round < int'(COPY_ROUNDS); round++) begin
+      frame_c copy_list[$];
+      int offered;
+      int first;
+      int last;
+      run($urandom_range(8));
+      enqueue_copies(PAUSED_PRIO, (round % 4 == 0) ? 64 : $urandom_range(1600, 64));
+      for (int p = 0; p < NUM_OUT; p++) copy_list.push_back(queues[p*NUM_PRIOS+PAUSED_PRIO][0]);
+      offered = cycle;
+      while (outstanding() != 0) run(1);
+      first = copy_list[0].first_beat_cycle;
+      last  = first;
+      foreach (copy_list[i]) begin
+        int latency = copy_list[i].first_beat_cycle - offered;
+        if (copy_list[i].first_beat_cycle < first) first = copy_list[i].first_beat_cycle;
+        if (copy_list[i].first_beat_cycle > last) last = copy_list[i].first_beat_cycle;
+        if (latency > worst) worst = latency;
+        if (copy_list[i].first_beat_cycle < 0 || latency > int'(COPY_LIMIT)) begin
+          fail($sformatf(
+               "copy %0d on port %0d of %0d bytes took %0d cycles to its first beat",
+               copy_list[i].id,
+               copy_list[i].port,
+               copy_list[i].len,
+               latency
+               ));
+        end
+      end
+      if (last - first > spread_worst) spread_worst = last - first;
+    end
+    $display(
+        "copies to %0d ports: first beat at most %0d cycles after the offer, limit %0d, spread at most %0d cycles",
+        NUM_OUT, worst, COPY_LIMIT, spread_worst);
+    read_always = 1'b0;
+    pause_fixed = 1'b0;
+    line_rate   = 1'b0;
+    if (gaps != 0) fail("egress stalled inside a frame at line rate");
+  endtask
+
+  function automatic void keep_backlogged();
+    if (queues[5].size() < 3) enqueue(5);
+    if (queues[0].size() < 3) enqueue(0);
+  endfunction
+
+  function automatic int sent_count(int queue);
+    return sent_by_queue[queue];
+  endfunction
+
   function automatic int outstanding();
     int count = 0;
     for (int p = 0; p < NUM_OUT; p++) count += unsent[p];
     for (int q = 0; q < int'(NQ); q++) count += queues[q].size();
     return count;
   endfunction
+
+  task automatic finish();
+    if (outstanding() != 0) fail($sformatf("%0d frames never left", outstanding()));
+    if (reads.size() != 0 || released.size() != 0) fail("reads left over");
+    if (free_ptrs.size() != int'(NUM_CELLS))
+      fail($sformatf("%0d cells not released", int'(NUM_CELLS) - free_ptrs.size()));
+    $display("frames sent %0d, returned %0d, flushed in queue %0d, cells released %0d",
+             frames_sent, frames_returned, frames_flushed, cells_released);
+    $display(
+        "selection to first beat on an idle port: lossless at most %0d, lossy at most %0d cycles (%0d frames)",
+        idle_lossless_max, idle_lossy_max, idle_count);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  endtask
 
   initial begin
     errors = 0;
@@ -711,7 +929,16 @@ module tb_tx
     line_rate = 1'b0;
     for (int c = 0; c < int'(NUM_CELLS); c++) free_ptrs.push_back(lub_ptr_t'(c));
     free_ptrs.shuffle();
+    foreach (last_started[q]) last_started[q] = -1;
+    foreach (sent_by_queue[q]) sent_by_queue[q] = 0;
+    pause_fixed = 1'b0;
+    read_always = 1'b0;
+    selected_before = '0;
     for (int p = 0; p < NUM_OUT; p++) begin
+      below_before[p] = 1'b0;
+      pending_before[p] = 0;
+      sink_stop[p] = 1'b0;
+      port_beats[p] = 0;
       unsent[p] = 0;
       beat_index[p] = 0;
       mid_frame[p] = 1'b0;
@@ -748,6 +975,15 @@ module tb_tx
     run(20);
     init_done = 1'b1;
 
+    if ($test$plusargs("PAUSED_PRIORITY")) begin
+      paused_priority();
+      finish();
+    end
+    if ($test$plusargs("COPIES")) begin
+      copies();
+      finish();
+    end
+
     // random sinks, pause, flushes and disabled ports
     generate_traffic = 1'b1;
     disturb = 1'b1;
@@ -765,22 +1001,8 @@ module tb_tx
     $display("cycles with a gap inside a frame at line rate: %0d", gaps);
     if (gaps != 0) fail("egress stalled inside a frame at line rate");
 
-    if (outstanding() != 0) fail($sformatf("%0d frames never left", outstanding()));
-    if (reads.size() != 0 || released.size() != 0) fail("reads left over");
-    if (free_ptrs.size() != int'(NUM_CELLS))
-      fail($sformatf("%0d cells not released", int'(NUM_CELLS) - free_ptrs.size()));
-    $display("frames sent %0d, returned %0d, flushed in queue %0d, cells released %0d",
-             frames_sent, frames_returned, frames_flushed, cells_released);
-    $display(
-        "selection to first beat on an idle port: lossless at most %0d, lossy at most %0d cycles (%0d frames)",
-        idle_lossless_max, idle_lossy_max, idle_count);
     if (frames_returned == 0) fail("no frame was returned");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish();
   end
 
 endmodule
