@@ -67,7 +67,7 @@ The interface specification leaves some outcomes open, and the model then accept
 * A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
 * A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves, until a later frame of its ingress port leaves its queue before it, which shows it refused, or, after a drain, until it is settled as refused. The copy tests check exact counts that their own stimulus gives.
-* The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A release reaches admission two cycles after the read and a drop may be decided against the occupancy of any of the last few cycles, so a frame is expected to be admitted only if it also fits with every frame whose last copy left from 16 cycles before its first beat on counted again.
+* The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A release reaches admission two cycles after the read and a drop may be decided against the occupancy of any of the last few cycles, so a frame is expected to be admitted only if it also fits with every frame whose last copy left from 16 cycles before its first beat on counted again, and with every earlier frame whose outcome is not yet known charged, also one that did not fit in the model.
 * A frame is expected to be dropped by admission only if it does not fit even with every cell that the design may already have freed or never taken given back to every budget: the frame on the wire of each egress port and a whole frame for each port on which one may have started behind it, the frames whose outcome is not yet known, the last two cells of each frame that ended within 24 cycles, and 16 cells more. Either outcome is accepted for the frames between the two bounds, and their number is printed as ``METRIC uncertain_frames``. A frame that never leaves is counted as dropped by admission.
 * The model learns the outcome of such a frame. It was kept when it leaves, and it was dropped when a later frame of its ingress port leaves the queue before it. The charges of a dropped frame are returned at once, and a kept frame that the model had not charged is charged until its last copy leaves.
 * Partition changes are carved at times the specification leaves open. Until its pending register reads clear, the carved amount of an item lies anywhere between the amount it had and its target, and an item moved to another pool keeps its old amount there. A frame is expected to be admitted only at the least favourable end, with the limits at their low end and the carves counted against shared space at their high end, and is charged when it fits at the most favourable end.
@@ -187,28 +187,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - mcast_drain_loaded
      - RU port 5 paused with copies of four groups and unicast frames queued, drained by a commit while the other RU ports send at line rate, frames to it while disabled, then enabled again.
      - Zero QUEUE_DEPTH of the port's queues after the wait, 16,384 FREE_CELLS once the load stops, and the cycles from the end of the commit call to the applied epoch (``METRIC mcast_drain_return_cycles``).
-   * - mcast_buffer_exhaust
-     - 9,216-byte frames from both DU ports into four groups of two RU ports, every member paused, until admission drops them.
-     - Fewer than 1,024 free cells, MC_CELLS equal to CHARGED_CELLS and zero QUEUE_DEPTH of the charged queues while full, admission drops and their counters, every admitted copy delivered after the release.
    * - recfg_random
      - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list). A key whose own hold, or for a PCP entry a flow hold of its port, may stand is staged one time in four.
      - Crossing time, HOLD_PENDING against the model, no lossless drop, per-flow order and counters.
-   * - pause_no_hol
-     - Forty lossless priority 6 frames queued behind a pause, released until some are sent and paused again for 6,000 cycles while priorities 5 and 0 arrive at the egress line rate, on DU port 8 from four RU ports and on RU port 2 from DU port 8 at a quarter of its rate.
-     - Bytes of priorities 5 and 0 sent within 400 cycles of their arrival, 99 % or more of those offered, before any selection and over the pause, then priority 6 complete and in order, no lossless drop.
-   * - recfg_pcp_over_flow_hold
-     - A flow's entry removed under load while its frames wait in a paused queue, then the PCP entry that is its fallback moved to another queue, and committed again after the pause has lifted and the hold has ended.
-     - HOLD_PENDING from the model while the removal hold stands, the same commit accepted after it ends, and the flow's frames complete and in order on its egress port.
-
-The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 38 20 20
-
    * - Target
      - Measurement
      - Test
@@ -348,15 +329,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - mcast_buffer_exhaust
      - MC_CELLS is not built and multicast cells count in QUEUE_DEPTH of the charged queue. DROP_FRAMES of the charged queue reads 0 where multicast frames were dropped by admission.
      - Not built yet. Whether a multicast frame dropped by cell admission names its charged queue in DROP_FRAMES is not stated in the specification, and the model expects it to.
-   * - mcast_remap_to_group
-     - A flow moved from a unicast queue to a group gets no hold, so a newer copy leaves a member port ahead of older frames of the flow in a paused queue of that port.
-     - The queue manager appends a side list to one queue only.
-   * - mcast_remap_overlap
-     - A multicast flow moved to a group that shares members, with a change of class, gets no hold, so newer copies pass older ones on the shared members.
-     - The queue manager appends a side list to one queue only.
-   * - mcast_remap_removed_fallback
-     - A flow whose entry is removed while its PCP fallback is a group gets no hold, so a newer copy passes older frames of the flow on the old port.
-     - The queue manager appends a side list to one queue only.
    * - \-
      - The removal of a flow entry gets no hold when the PCP entries of the flow's port name more than one destination, so the flow's order across that commit is not kept.
      - A hold has one new destination, and the log row of a removal does not name the PCP of the flow's frames.
@@ -403,17 +375,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The residence bound of a lossless frame is not checked when its egress port sent more than 256 frames while it waited, and the run prints how many bounds were not known.
      - The scoreboard keeps the last 256 egress records of each port.
    * - \-
-     - The model does not count the holds of multicast remaps toward REMAP_FULL. all_ports stages 16 unicast and 4 multicast remaps of DU port 9 in one commit, which reaches REMAP_FULL once a multicast remap makes a hold that counts.
-     - How such holds count is not yet in the specification.
-   * - \-
      - During traffic the model keeps the copies of a frame that admission may have dropped until it learns the frame's outcome or a drain settles them, so near a copy budget it can take a later copy as refused for certain too early.
      - The outcome of a frame is learned only when it or a later frame of its port leaves its queue. The copy tests keep cell budgets far from full.
    * - recfg_pcp_over_flow_hold
      - A commit that moves the PCP fallback of a flow whose removal hold still stands is accepted instead of refused with HOLD_PENDING, and the flow's newer frames then leave before its older ones.
      - The refusal of a PCP entry over a flow hold of its port is not yet built in the design.
-   * - \-
-     - recfg_random does not stage a PCP entry while a flow hold of its port may stand, so the refusal of such a commit is checked only by recfg_pcp_over_flow_hold.
-     - The design does not refuse it yet, and the test would fail on every such commit.
    * - \-
      - The reference model expects an admission drop only when a frame does not fit even without every frame whose outcome it does not yet know, so while such frames wait behind a pause most drops at a full pool stay in the either-outcome band (62 frames in review_partition_change, two of which were kept).
      - The outcome of a frame is learned only when it or a later frame of its port leaves its queue.

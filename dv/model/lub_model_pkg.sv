@@ -1427,6 +1427,25 @@ package lub_model_pkg;
       end
     endfunction
 
+    // frames that did not fit at the high end but that the design may still have kept, charged
+    // for a moment past their limits
+    function void undecided(bit add, ref lub_model_frame taken[$]);
+      if (!add) begin
+        foreach (taken[i]) uncharge(taken[i], charged_outcome(taken[i]));
+        taken.delete();
+        return;
+      end
+      foreach (live[id]) begin
+        lub_model_frame other;
+        other = frames[id];
+        if (other.charged || other.released || other.verdict != VERDICT_MAYBE ||
+            other.reset_era != reset_era || charged_outcome(other) == null)
+          continue;
+        learn_kept(other, charged_outcome(other));
+        taken.push_back(other);
+      end
+    endfunction
+
     // learned outcomes
 
     // the design dropped a frame the model was unsure of: its charges return
@@ -1556,6 +1575,7 @@ package lub_model_pkg;
       int length;
       int drops;
       bit margin;
+      lub_model_frame undecided_frames[$];
       frame = new();
       frame.id = id;
       frame.port = port;
@@ -1597,6 +1617,7 @@ package lub_model_pkg;
       // since a cell may be decided against the occupancy of any of the last few cycles and a
       // release reaches admission two cycles after its read, at the low end of every carve
       recent_releases(1'b1, first_cycle - ReleaseLag);
+      undecided(1'b1, undecided_frames);
       margin = charge(frame, result, 0, 1'b0);
       if (margin) uncharge(frame, result);
       // a lossy frame must also leave room for the frames still arriving
@@ -1604,6 +1625,7 @@ package lub_model_pkg;
         frame.open_band = !fits_with_open(frame, result, 0);
         margin = !frame.open_band;
       end
+      undecided(1'b0, undecided_frames);
       recent_releases(1'b0, first_cycle - ReleaseLag);
       if (!margin) uncertain_frames++;
 

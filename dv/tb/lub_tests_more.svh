@@ -327,8 +327,9 @@ class lub_test_pending_watermark extends lub_test_more;
       fail($sformatf("POOL_WATERMARK[0] reads %0d with %0d cells in use", peak_value[14:0], value[14:0]));
     end
     env.expect_reg(RegPartPending, 0, 32'h1, "PART_PENDING before the change");
+    // the reservation grows past the 596 cells that can be free, whatever the order of the carves
     env.write(queue_reg(16, QueueMin), 500);
-    env.write(RegResv + 16'(4 * 2), 300);
+    env.write(RegResv + 16'(4 * 2), 600);
     env.commit(10'h001, error, COMMIT_OK);
     env.wait_applied(env.epoch);
     env.expect_reg(queue_reg(16, QueueMin), 500, 32'h3_7FFF, "QUEUE_MIN[16]");
