@@ -331,8 +331,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 65.6 ps) and input ports are padded for WC hold beyond need.
      - The router gives a virtual clock one latency across corners, and the constraints cannot set one per corner.
    * - \-
-     - Only lub_sched, lub_rx and lub_cls have been laid out (make pnr). lub_alloc, lub_tx, lub_adm, lub_merge, lub_buf, lub_recfg, lub_csr and lub_qm have not.
-     - A layout takes tens of minutes per unit, and there was no time.
+     - Only lub_sched, lub_rx, lub_cls and lub_alloc have been laid out (make pnr), and lub_alloc does not route: 16,012 faults after six rounds, 13,478 of them metal spacing on M4 around its 128 register-file macros. lub_tx, lub_adm, lub_merge, lub_buf, lub_recfg, lub_csr and lub_qm have not been laid out.
+     - The same pin access fault as in lub_cls. A layout takes tens of minutes per unit, and there was no time for the others.
    * - \-
      - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
