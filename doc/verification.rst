@@ -187,9 +187,28 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - mcast_drain_loaded
      - RU port 5 paused with copies of four groups and unicast frames queued, drained by a commit while the other RU ports send at line rate, frames to it while disabled, then enabled again.
      - Zero QUEUE_DEPTH of the port's queues after the wait, 16,384 FREE_CELLS once the load stops, and the cycles from the end of the commit call to the applied epoch (``METRIC mcast_drain_return_cycles``).
+   * - mcast_buffer_exhaust
+     - 9,216-byte frames from both DU ports into four groups of two RU ports, every member paused, until admission drops them.
+     - Fewer than 1,024 free cells, MC_CELLS equal to CHARGED_CELLS and zero QUEUE_DEPTH of the charged queues while full, admission drops and their counters, every admitted copy delivered after the release.
    * - recfg_random
      - Random stage-and-commit operations of one to three flow or PCP entries, with random extra named ports, under line-rate load on all ten ports (``+RECFG_OPS``, 500 in the test list). A key whose own hold, or for a PCP entry a flow hold of its port, may stand is staged one time in four.
      - Crossing time, HOLD_PENDING against the model, no lossless drop, per-flow order and counters.
+   * - pause_no_hol
+     - Forty lossless priority 6 frames queued behind a pause, released until some are sent and paused again for 6,000 cycles while priorities 5 and 0 arrive at the egress line rate, on DU port 8 from four RU ports and on RU port 2 from DU port 8 at a quarter of its rate.
+     - Bytes of priorities 5 and 0 sent within 400 cycles of their arrival, 99 % or more of those offered, before any selection and over the pause, then priority 6 complete and in order, no lossless drop.
+   * - recfg_pcp_over_flow_hold
+     - A flow's entry removed under load while its frames wait in a paused queue, then the PCP entry that is its fallback moved to another queue, and committed again after the pause has lifted and the hold has ended.
+     - HOLD_PENDING from the model while the removal hold stands, the same commit accepted after it ends, and the flow's frames complete and in order on its egress port.
+
+The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 20 20
+
    * - Target
      - Measurement
      - Test
@@ -309,7 +328,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-The 79 tests registered before pause_no_hol and recfg_pcp_over_flow_hold were last run together by make test on the simulator, with the reference model as it was before it followed the carve and the remap holds, and passed. With the present model all 38 top-level tests were run on the simulator. Every one passed except pause_no_hol and recfg_pcp_over_flow_hold, which are known issues. The unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. Run four at a time on eight cores those 79 took about ten minutes together. recfg_epoch_wrap, recfg_random and throughput take 80 to 270 seconds each, and the others between 1 and 90 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random and recfg_epoch_wrap, with one test of each unit testbench. Its last run, which also left out recfg_refusals, passed, and the RTL reached 98.4 % of its lines and 98.1 % of its branches. recfg_refusals has since passed alone under Verilator (``--sim verilator``), and make coverage has not been run with it.
+With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. mcast_drain_loaded passes on the simulator and stays listed under Known issues for its failure on Verilator, which has not been run again. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random and recfg_epoch_wrap, with one test of each unit testbench, and has not been run with the present model and design. Its last run, which also left out recfg_refusals, passed, and the RTL reached 98.4 % of its lines and 98.1 % of its branches.
 
 Known issues
 ------------
@@ -326,18 +345,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - mcast_drain_loaded
      - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed.
      - Open. The assertion is inside the design, and the failure has not been traced from the ports.
-   * - mcast_buffer_exhaust
-     - MC_CELLS is not built and multicast cells count in QUEUE_DEPTH of the charged queue. DROP_FRAMES of the charged queue reads 0 where multicast frames were dropped by admission.
-     - Not built yet. Whether a multicast frame dropped by cell admission names its charged queue in DROP_FRAMES is not stated in the specification, and the model expects it to.
    * - \-
      - The removal of a flow entry gets no hold when the PCP entries of the flow's port name more than one destination, so the flow's order across that commit is not kept.
      - A hold has one new destination, and the log row of a removal does not name the PCP of the flow's frames.
-   * - \-
-     - A lossless multicast frame to eight RU ports can start its last copy up to 7 cycles late, beyond the 4-cycle margin of the residence budget.
-     - The read engine accepts one selection per direction per cycle. mcast_residence_8 sees the 7-cycle spread and still passes with 17 cycles to spare.
-   * - pause_no_hol
-     - A strict selected-frame FIFO full of frames of a paused priority keeps the port from starting lower-class frames until the pause lifts. With lossless priority 6 paused after some of its frames were selected, priorities 5 and 0 got none of their offered bytes over 6,000 cycles on DU port 8 and on RU port 2, against all of them before the selection.
-     - Selected frames are not reordered around a paused head.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented.
@@ -377,9 +387,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - During traffic the model keeps the copies of a frame that admission may have dropped until it learns the frame's outcome or a drain settles them, so near a copy budget it can take a later copy as refused for certain too early.
      - The outcome of a frame is learned only when it or a later frame of its port leaves its queue. The copy tests keep cell budgets far from full.
-   * - recfg_pcp_over_flow_hold
-     - A commit that moves the PCP fallback of a flow whose removal hold still stands is accepted instead of refused with HOLD_PENDING, and the flow's newer frames then leave before its older ones.
-     - The refusal of a PCP entry over a flow hold of its port is not yet built in the design.
    * - \-
      - The reference model expects an admission drop only when a frame does not fit even without every frame whose outcome it does not yet know, so while such frames wait behind a pause most drops at a full pool stay in the either-outcome band (62 frames in review_partition_change, two of which were kept).
      - The outcome of a frame is learned only when it or a later frame of its port leaves its queue.
