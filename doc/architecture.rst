@@ -205,77 +205,56 @@ The bound for a lossless frame is 40 cycles from its last beat in to its first b
      - 36
      - 34
 
-The remaining 4 cycles are margin.
+The uplink merge wait is that of eight RU ports closing 16 cells in two cycles. On the downlink two DU ports that end 129-byte frames in the same cycles close four cells in two cycles, so the last of them waits at most three cycles in the merge. The copies of a multicast frame are linked to their queues in one cycle, and the read engine accepts one selection per cycle, so the last of eight copies is selected seven cycles after the first. The first reads of the copies follow in the same order, because the engine's round robin favours the port after the one it served last, so the continuing reads of the copies already started do not come between them. All copies read the same bank, and a retried read holds the engine for a cycle. Since a tie between the directions alternates, at most every other copy is retried, which adds up to three cycles for the copies ahead of the last. The remaining margin is 4 cycles on the uplink and 6 on the downlink.
 
 Synthesis
 ---------
 
-Synthesis of the full-size default build at the slow corner (``make synth``) gave the worst setup path of each unit below, with ideal clocks and wires estimated by fan-out, before repair. A path belongs to the unit of its end point. The clock of 2,500 ps is missed, as listed under Known issues in the Lubumbashi-TM verification plan. The reports list failing end points only, so a unit without one has no path there and is given with a slack of 0 ps or more.
+Synthesis of the full-size default build at the slow corner (``make synth``) gave the worst setup path of each unit below, with ideal clocks and wires estimated by fan-out, before repair. A path belongs to the unit of its end point. The clock of 2,500 ps is missed, as listed under Known issues in the Lubumbashi-TM verification plan. The reports list failing end points only, so a unit without one is given with a slack of 0 ps or more.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 38 16
+   :widths: 16 28 40 8 8
 
    * - Unit
      - Start point
      - End point
      - Slack (ps)
-   * - lub_rx (``g_du_rx``)
-     - ``du_s_tkeep_i[77]``
-     - ``g_du_rx[1].u_rx.flow_id_q[6]``
-     - -120.9
-   * - lub_rx (``g_ru_rx``)
-     - \-
-     - \-
-     - 0 or more
-   * - lub_merge
-     - \-
-     - \-
-     - 0 or more
-   * - lub_cls
-     - \-
-     - \-
-     - 0 or more
-   * - lub_adm
-     - ``u_adm.u_carve.carve_sum_q[31]``
-     - ``u_adm.u_pipe_dl.u_out.mem_q[0][1168]``
-     - -2.4
-   * - lub_alloc
-     - ``u_alloc.held_banks_q[6]``
-     - ``u_alloc.g_bank[2].u_bank.free_cells_q[10]``
-     - -105.9
-   * - lub_buf
-     - \-
-     - \-
-     - 0 or more
-   * - lub_qm (``u_qm_ul``)
-     - ``u_alloc.held_banks_q[6]``
-     - ``u_qm_ul.assembly_q[236]``
-     - -3.3
+     - Failing end points
    * - lub_qm (``u_qm_dl``)
-     - ``u_qm_dl.u_holds.append_idx_q[1]``
-     - ``u_qm_dl.u_queues.frames_q[389]``
-     - -210.5
+     - ``u_recfg.epoch_q[0]``
+     - write address of the copy-link memory of RU port 0
+     - -304.7
+     - 292
    * - lub_sched
-     - ``u_csr.u_cfg.queue_cfg_q[1129]``
-     - ``g_sched[2].u_sched.g_shaper.g_queue[1].u_bucket.tokens_q[32]``
-     - -215.3
-   * - lub_tx (``u_tx_ul``)
-     - \-
-     - \-
-     - 0 or more
+     - ``u_csr.u_cfg.queue_cfg_q[1450]``
+     - ``g_sched[2].u_sched.g_shaper.g_queue[6].u_bucket.tokens_q[16]``
+     - -237.2
+     - 2,508
+   * - lub_adm
+     - ``u_adm.u_pipe_ul.d_acct_q[15]``
+     - ``u_adm.g_copies.u_copies.pp_copies_q[206]``
+     - -208.2
+     - 1,379
+   * - lub_alloc
+     - ``u_alloc.read_banks_q[3]``
+     - ``u_alloc.free_count_q[14]``
+     - -130.7
+     - 61
+   * - lub_csr
+     - ``u_csr.u_counters.u_queue_bytes.s1_snap_q[0]``
+     - the queue byte counter memory
+     - -49.0
+     - 25
    * - lub_tx (``u_tx_dl``)
      - ``u_recfg.epoch_q[0]``
-     - ``u_tx_dl.g_port[7].u_port.pend_q[15]``
-     - -28.2
-   * - lub_recfg
+     - ``u_tx_dl.u_engine.rd_ptr_q[6]``
+     - -16.7
+     - 2
+   * - lub_rx, lub_merge, lub_cls, lub_buf, lub_qm (``u_qm_ul``), lub_tx (``u_tx_ul``), lub_recfg
      - \-
      - \-
      - 0 or more
-   * - lub_csr
-     - ``du_s_tkeep_i[77]``
-     - ``u_csr.u_counters.port_frame_inc_q[74]``
-     - -125.9
+     - 0
 
-The paths that remain run from the shaper rate of the queue configuration through the token-bucket sums, from the chosen side list of a released hold to the queue counts of the downlink queue manager, from the DU ingress tkeep through the byte count to the frame fields and the receive counters, and from the held-bank register of the allocator to its free counts.
-The uplink merge wait is that of eight RU ports closing 16 cells in two cycles. On the downlink two DU ports that end 129-byte frames in the same cycles close four cells in two cycles, so the last of them waits at most three cycles in the merge. The copies of a multicast frame are linked to their queues in one cycle, and the read engine accepts one selection per cycle, so the last of eight copies is selected seven cycles after the first. The first reads of the copies follow in the same order, because the engine's round robin favours the port after the one it served last, so the continuing reads of the copies already started do not come between them. All copies read the same bank, and a retried read holds the engine for a cycle. Since a tie between the directions alternates, at most every other copy is retried, which adds up to three cycles for the copies ahead of the last. The remaining margin is 4 cycles on the uplink and 6 on the downlink.
+The paths that remain run from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, from the shaper rate of the queue configuration through the token-bucket sums, from the multicast frame's accounting identity to the lossless copy counts of the DU port-priorities, and from the read-bank register of the allocator to its free counts.
