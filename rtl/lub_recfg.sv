@@ -71,7 +71,7 @@ module lub_recfg
   localparam int unsigned FLIGHT_W = 16;
   localparam logic [15:0] CROSS_NONE = 16'hFFFF;
   localparam logic [15:0] CROSS_MAX = 16'hFFFE;
-  // two selected-frame FIFOs of two frames per port
+  // a queue holds at most two selected frames, and the count lags the events
   localparam int unsigned SELECTED_MAX = 4;
   localparam int unsigned SELECTED_W = $clog2(SELECTED_MAX + 1);
 
