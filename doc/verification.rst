@@ -73,7 +73,7 @@ The interface specification leaves some outcomes open, and the model then accept
 * Partition changes are carved at times the specification leaves open. Until its pending register reads clear, the carved amount of an item lies anywhere between the amount it had and its target, and an item moved to another pool keeps its old amount there. A frame is expected to be admitted only at the least favourable end, with the limits at their low end and the carves counted against shared space at their high end, and is charged when it fits at the most favourable end.
 * A lossless frame that begins in a commit window may take either epoch, so its residence bound is checked only when every queue it may have taken on its port is lossless, strict and not held.
 * Admission decides cells in arrival order, so a lossy frame is expected to be admitted only if it still fits after every other frame still arriving when it ends has taken, in the same pool and queue, every cell it could have received by then (one beat a cycle, at most its length). A lossy frame that fits only without those cells may be dropped, and either outcome is accepted for it as above.
-* A hold ends some time after the last frame its fences count has started, and the specification bounds neither that time nor the time from a frame's start to its first beat out. A frame is taken as surely counted when it has one epoch, is expected to be admitted, sits in an old queue of the hold and ended 64 cycles or more before the COMMIT write that accepted the hold. A commit whose staged entries meet a hold (the same key, a PCP hold of the port of a staged flow entry, or a flow hold of the port of a staged PCP entry) is expected to be refused with HOLD_PENDING while a surely counted frame has not left and its priority has been paused since it arrived. It is expected to be accepted once every frame the fences may count has left 1,024 cycles or more before the COMMIT write. Between the two either outcome is accepted, counted as ``METRIC hold_uncertain``, and an acceptance obliges every surely counted frame to leave within 2,048 cycles of it. The same rule decides BUSY for a hold 32,768 or more epochs old.
+* A hold ends some time after the last frame its fences count has started. The specification bounds that time only by cycles in which no frame of the hold's direction reaches its enqueue, wait or discard, which traffic can keep from coming, and does not bound the time from a frame's start to its first beat out. A frame is taken as surely counted when it has one epoch, is expected to be admitted, sits in an old queue of the hold and ended 64 cycles or more before the COMMIT write that accepted the hold. A commit whose staged entries meet a hold (the same key, a PCP hold of the port of a staged flow entry, or a flow hold of the port of a staged PCP entry) is expected to be refused with HOLD_PENDING while a surely counted frame has not left and its priority has been paused since it arrived. It is expected to be accepted once every frame the fences may count has left 1,024 cycles or more before the COMMIT write. Between the two either outcome is accepted, counted as ``METRIC hold_uncertain``, and an acceptance obliges every surely counted frame to leave within 2,048 cycles of it. The same rule decides BUSY for a hold 32,768 or more epochs old.
 * A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queues pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked on every egress port, for the copies of a multicast destination as for unicast frames.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
@@ -391,7 +391,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The reference model expects an admission drop only when a frame does not fit even without every frame whose outcome it does not yet know, so while such frames wait behind a pause most drops at a full pool stay in the either-outcome band (62 frames in review_partition_change, two of which were kept).
      - The outcome of a frame is learned only when it or a later frame of its port leaves its queue.
    * - \-
-     - The reference model accepts HOLD_PENDING until 1,024 cycles after the last frame a hold's fences may count has left, and an acceptance while every surely counted frame leaves within 2,048 cycles of it, because the specification bounds neither the end of a hold after its last fenced frame starts nor a frame's start before its first beat out.
+     - The reference model accepts HOLD_PENDING until 1,024 cycles after the last frame a hold's fences may count has left, and an acceptance while every surely counted frame leaves within 2,048 cycles of it, because the specification bounds the end of a hold after its last fenced frame starts only by cycles free of enqueues in its direction, and does not bound a frame's start before its first beat out.
      - Conservative window for a bound the specification does not give.
    * - \-
      - The reference model keeps remap epochs under 20-bit keys, so a PCP key can share its value with the key of a flow whose identifier is 0 to 7, which can make the model accept a frame as possibly held when it was not.
