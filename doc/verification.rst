@@ -330,6 +330,52 @@ Running
 
 With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. mcast_drain_loaded passes on the simulator and stays listed under Known issues for its failure on Verilator, which has not been run again. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random and recfg_epoch_wrap, with one test of each unit testbench, and has not been run with the present model and design. Its last run, which also left out recfg_refusals, passed, and the RTL reached 98.4 % of its lines and 98.1 % of its branches.
 
+In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - uncertain_frames
+     - hold_uncertain
+     - hold_stood
+     - HOLD_PENDING seen
+   * - residence
+     - 525
+     - 0
+     - 0
+     - 0
+   * - review_partition_change
+     - 62
+     - 0
+     - 0
+     - 0
+   * - pending_watermark
+     - 20
+     - 0
+     - 0
+     - 0
+   * - mcast_buffer_exhaust
+     - 74
+     - 0
+     - 0
+     - 0
+   * - recfg_refusals
+     - 0
+     - 1
+     - 0
+     - 2
+   * - recfg_epoch_wrap
+     - 0
+     - 1
+     - 0
+     - 0
+   * - recfg_random
+     - 0
+     - 37
+     - 26
+     - 31
+
 Known issues
 ------------
 

@@ -565,7 +565,7 @@ class lub_test_mcast_lossless_paused_member extends lub_test_mcast;
              env.model.copies_held(1), env.model.copies_used[1][COPY_HEADROOM], left);
     if (rise_cycle == 0) fail("XOFF of DU port 8 class 6 never rose");
     if (left == 0) fail("the partner sent every frame, so the copy headroom never stopped it");
-    if (!env.model.pp_copy_xoff[index]) fail("the model never charged a copy to copy headroom");
+    if (env.model.pp_copies_headroom[index] == 0) fail("the model never charged a copy to copy headroom");
     env.expect_reg(port_reg(8, PortXoff), 8'h40, 32'h40, "PORT_XOFF of port 8");
     expect_copies(1, "while paused");
     env.expect_reg(pp_reg(index, PpCopies),
