@@ -642,8 +642,8 @@ module tb_tx
     // queue manager: pop, then flush, then new frames
     selected_before = '0;
     if (pop_seen) begin
-      selected_before[pop_seen_queue/NUM_PRIOS] = 1'b1;
       int queue = pop_seen_queue;
+      selected_before[pop_seen_queue/NUM_PRIOS] = 1'b1;
       if (!sel_seen_valid[queue/NUM_PRIOS] || sel_seen_prio[queue/NUM_PRIOS] != PRIO_W'(queue % NUM_PRIOS)) begin
         fail("pop of a queue that was not selected");
       end
