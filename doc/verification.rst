@@ -328,7 +328,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. mcast_drain_loaded passes on the simulator and stays listed under Known issues for its failure on Verilator, which has not been run again. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random and recfg_epoch_wrap, with one test of each unit testbench, and has not been run with the present model and design. Its last run, which also left out recfg_refusals, passed, and the RTL reached 98.4 % of its lines and 98.1 % of its branches.
+With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. mcast_drain_loaded passes on the simulator and stays listed under Known issues for its failure on Verilator, where it was run again alone. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random and recfg_epoch_wrap, with one test of each unit testbench, and has not been run with the present model and design. Its last run, which also left out recfg_refusals, passed, and the RTL reached 98.4 % of its lines and 98.1 % of its branches.
 
 In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
@@ -389,7 +389,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Issue
      - Reason
    * - mcast_drain_loaded
-     - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed.
+     - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed. With the design after the per-queue selected-frame FIFOs it still fails on Verilator at the same cycle, and passes on the simulator.
      - Open. The assertion is inside the design, and the failure has not been traced from the ports.
    * - \-
      - The removal of a flow entry gets no hold when the PCP entries of the flow's port name more than one destination, so the flow's order across that commit is not kept.
