@@ -425,9 +425,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - Saturation is out of reach of simulation.
    * - \-
-     - mcast_flood loads every RU egress port but never exhausts the buffer, so multicast admission drops are not reached at the top level.
-     - The flood is limited by the DU ingress rate.
-   * - \-
      - The residence bound of a lossless frame is not checked when its egress port sent more than 256 frames while it waited, and the run prints how many bounds were not known.
      - The scoreboard keeps the last 256 egress records of each port.
    * - \-
