@@ -401,8 +401,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -215.3 ps at the slow corner over 2,329 failing endpoints, worst in the queue shaper sums, then from the released side list to the downlink queue counts, the DU ingress byte count to the frame fields and receive counters, and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 45 ps. The full design is not laid out.
-     - These paths are not yet pipelined far enough. Two more rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to this figure.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
+     - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
    * - \-
      - The layout of lub_cls (make pnr) does not route: the router still had 2,798 faults after 11 rounds, 2,289 of them metal spacing on M4, the pin layer of the register-file macros, with the macro pins on tracks. By global-route estimates it misses WC setup by 2.9 ps, WC hold by 56.8 ps on paths from input ports after 13,394 hold buffers, and BC hold by 134.4 ps on output ports.
      - Pin access and congestion around the register-file macros, which the macro placer sets back to back. One full attempt was made with the present settings; the run was stopped in routing for lack of time.
@@ -445,3 +445,21 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - The admission proofs are bounded to 6 and 8 cycles at full size with the partition carve abstracted. Runs to 8 and 10 cycles were stopped undecided after 10 to 15 minutes.
      - The unit has no parameter to shrink its 80 queues and port-priorities, and each further cycle makes the solver much slower.
+   * - \-
+     - A port or queue disabled while a remap hold stands keeps the frames and copies parked for it on the hold until the hold is released, so after the wait its COPY_USED can read above zero and FREE_CELLS below 16,384. No test covers it.
+     - Found by a review of the specification, whose flush takes the lists of the queues while parked frames wait on the side lists of their hold. Not yet checked against the design.
+   * - \-
+     - One commit that removes a flow entry and stages a PCP entry of the same port is accepted, so the flow's newer frames can reach the new fallback ahead of its older frames. No test covers it.
+     - The refusal of a PCP entry over a flow hold covers holds of earlier commits only.
+   * - \-
+     - The fences of a hold count the frames of every flow in its old queues, so a lossless flow can stay parked for tens of thousands of cycles behind lossy frames of other flows, beyond its residence bound.
+     - The residence bound is stated without a remap hold on the frame's flow. Fences per flow are not built.
+   * - \-
+     - Copy headroom is shared by the lossless classes of an RU port, so a lossless copy can be refused while the XOFF of its own port-priority is clear, when other port-priorities have filled the headroom and its own PP_COPIES is below its threshold. A COPY_HEADROOM raised while fewer descriptors than the increase are free can also refuse a lossless copy without XOFF, as the specification states.
+     - The copy budgets are per RU port, and XOFF is per ingress port-priority.
+   * - \-
+     - No test drives eight lossless multicast copies while the uplink reads the same bank, so the allowance of the downlink residence budget for retried copy reads is argued but not shown.
+     - tx_dl_copies runs with the buffer taking every read, and mcast_residence_8 does not aim uplink reads at the copies' bank.
+   * - \-
+     - The reference model counts against REMAP_FULL only the holds of the new commit, not those still standing from earlier commits.
+     - The model does not yet track free holds across commits.
