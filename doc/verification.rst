@@ -232,7 +232,7 @@ Targets
    * - Zero lossless drops under 1,000 random reconfigurations at full load
      - Lossless frames dropped, from the scoreboard
      - recfg_random with ``+RECFG_OPS=1000``
-     - none in 1,000 committed operations (65 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,157 cycles
+     - none in 1,000 committed operations (60 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,159 cycles
 
 The test list runs recfg_random with 500 operations to keep the suite short. The 1,000-operation run was made once with the plusarg.
 
