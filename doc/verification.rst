@@ -287,7 +287,7 @@ The hardest units have testbenches of their own, each with an independent model 
 Formal proofs
 -------------
 
-``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_qm, formal_qm_paced). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_qm, formal_qm_paced, formal_qm_mcast). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
 
 Protocol models
 ---------------
@@ -435,8 +435,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - recfg_random accepts HOLD_PENDING for a flow entry of a port whose PCP hold the testbench has seen end, which would hide a hold that outlives its fences. In runs with the holds' states, fences and queue counts traced (seed 47 with 500 and 1,000 operations, seed 48 with 500), holds of up to 69,000 cycles were seen, each waiting while an unpaused round-robin queue of an oversubscribed RU port sent the frames of other flows counted by its fence, the testbench never estimated the end of a hold before the design released it, and the allowance was never used.
      - The allowance stays until the reference model predicts HOLD_PENDING from the specification.
    * - \-
-     - The queue-manager proofs leave out multicast copies, remap holds and side lists, so that no cell sits on two lists, that the free, queued, in-flight and multicast-held cells add up to the cell count, and that a multicast cell is freed on its last read are not proved.
-     - Not built yet.
+     - The queue-manager proofs leave out remap holds and the side lists of parked copies, and the multicast harness leaves out aborts, returned frames and chain reads. With multicast copies, that the held-cell count equals the queued, in-flight and copy-held cells and that a valid head is a queued frame or copy of its own queue are checked only in simulation (formal_qm_mcast), not proved. The multicast proofs are bounded to 22 and 24 cycles from reset, of which the first 16 clear the read counts, and no cover run shows which cases that bound reaches.
+     - Remap holds and side lists need a shadow of each hold and its parked frames, which is not built yet. The count and head properties were stopped undecided, the bounded runs at their fifth and seventh cycles after 2 to 3 minutes and the induction of the count after 6 minutes.
    * - \-
      - The admission proofs are bounded to 6 and 8 cycles at full size with the partition carve abstracted. Runs to 8 and 10 cycles were stopped undecided after 10 to 15 minutes.
      - The unit has no parameter to shrink its 80 queues and port-priorities, and each further cycle makes the solver much slower.
