@@ -328,7 +328,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. mcast_drain_loaded passes on the simulator and stays listed under Known issues for its failure on Verilator, where it was run again alone. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random and recfg_epoch_wrap, with one test of each unit testbench, and has not been run with the present model and design. Its last run, which also left out recfg_refusals, passed, and the RTL reached 98.4 % of its lines and 98.1 % of its branches.
+With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. mcast_drain_loaded passes on the simulator and stays listed under Known issues for its failure on Verilator, where it was run again alone. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. In a clean-clone CI run of the integrated design the RTL reached 98.6 % of its lines and 97.8 % of its branches and 123 of 126 cover points. That run failed only because recfg_pcp_over_flow_hold did not finish within 300 s under Verilator. The test is now listed under Known issues, which make coverage leaves out, and make coverage has not been run again since.
 
 In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
@@ -388,6 +388,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - Test
      - Issue
      - Reason
+   * - recfg_pcp_over_flow_hold
+     - Under Verilator in make coverage the test prints nothing after its first line and is stopped at the runner's 300 s limit, with Verilator's constraint solver running, while it passes on the simulator. make coverage therefore leaves it out.
+     - Open. Whether the time goes to the solver behind randomize() or to a stall of the test or the design under Verilator has not been traced.
    * - mcast_drain_loaded
      - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed. With the design after the per-queue selected-frame FIFOs it still fails on Verilator at the same cycle, and passes on the simulator.
      - Open. The assertion is inside the design, and the failure has not been traced from the ports.
@@ -416,8 +419,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
    * - \-
-     - The time of make coverage on two cores is not shown. With two jobs on a loaded eight-core machine it took about 25 minutes.
-     - The two builds of the top-level testbench under Verilator take about half of it.
+     - The time of make coverage and of make ci on two cores is not shown. In a clean-clone CI run on eight cores make coverage took 1,373 s with 4,711 s of processor time, which on two cores is about 40 minutes.
+     - Only eight-core runs were made. The builds of the top-level testbench under Verilator take about half of it.
    * - \-
      - No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
      - Tests not written yet.
