@@ -422,7 +422,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The time of make coverage and of make ci on two cores is not shown. In a clean-clone CI run on eight cores make coverage took 1,373 s with 4,711 s of processor time, which on two cores is about 40 minutes.
      - Only eight-core runs were made. The builds of the top-level testbench under Verilator take about half of it.
    * - \-
-     - No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
+     - In the last make coverage run the bins reason[2] and reason[3] of cover point drop_cp (frames dropped by a drop entry and by a queue of the wrong direction) were not hit, which earlier runs hit and whose cause is not traced. No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
      - Tests not written yet.
    * - \-
      - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
