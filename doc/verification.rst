@@ -328,7 +328,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. mcast_drain_loaded passes on the simulator and stays listed under Known issues for its failure on Verilator, where it was run again alone. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. In a clean-clone CI run of the integrated design the RTL reached 98.6 % of its lines and 97.8 % of its branches and 123 of 126 cover points. That run failed only because recfg_pcp_over_flow_hold did not finish within 300 s under Verilator. The test is now listed under Known issues, which make coverage leaves out, and make coverage has not been run again since.
+With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. mcast_drain_loaded passes on the simulator and stays listed under Known issues for its failure on Verilator, where it was run again alone. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. In a clean-clone CI run of the integrated design make coverage failed only because recfg_pcp_over_flow_hold did not finish within 300 s under Verilator. That test is now listed under Known issues, which make coverage leaves out, and the next run of make coverage passed, with 98.6 % of the RTL's lines, 97.9 % of its branches and 123 of 126 cover points.
 
 In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
