@@ -360,11 +360,13 @@ package lub_pkg;
   // commit request from registers to reconfiguration
   typedef struct packed {logic [NUM_PORTS-1:0] ports;} lub_commit_req_t;
 
-  // remap hold, one side list each; its new destination is a queue or a group and class
+  // remap hold, one side list each; its new destination is a queue or a group and class, and a
+  // flow hold takes only the frames whose PCP is in its set
   typedef struct packed {
     logic valid;
     logic pcp_hold;
     lub_flow_key_t key;
+    logic [NUM_PRIOS-1:0] pcp_set;
     lub_epoch_t epoch;
     logic new_mcast;
     lub_queue_t new_queue;

@@ -71,17 +71,20 @@ module lub_qm_holds
   logic [NUM_HOLDS-1:0] pcp_match;
 
   // a flow hold also takes the frames of its flow that miss the table, as after the removal of
-  // its entry, when they are bound for its new destination, a queue or a group and class
+  // its entry, when they are bound for its new destination, a queue or a group and class; the
+  // PCP set is selected beside the key compare, clear of the epoch compare that sets the pace
   always_comb begin
     for (int h = 0; h < int'(NUM_HOLDS); h++) begin
       logic current;
       logic key_hit;
+      logic set_hit;
       logic to_queue;
       logic to_group;
       logic dest_hit;
       logic pcp_hit;
       current = hold_i[h].valid && !epoch_before(match_epoch_i, hold_i[h].epoch);
       key_hit = match_flow_valid_i && (flow_key(match_port_i, match_flow_id_i) == hold_i[h].key);
+      set_hit = hold_i[h].pcp_set[match_pcp_i];
       to_queue = !hold_i[h].new_mcast && (match_dest_i.kind == DEST_UNICAST)
           && (match_dest_i.dest == hold_i[h].new_queue);
       to_group = hold_i[h].new_mcast && (match_dest_i.kind == DEST_MCAST)
@@ -91,7 +94,7 @@ module lub_qm_holds
       pcp_hit = !match_flow_hit_i
           && (match_port_i == hold_i[h].key[FLOW_KEY_W-1-:PORT_W])
           && (match_pcp_i == hold_i[h].key[PRIO_W-1:0]);
-      flow_match[h] = current && !hold_i[h].pcp_hold && key_hit && dest_hit;
+      flow_match[h] = current && !hold_i[h].pcp_hold && key_hit && set_hit && dest_hit;
       pcp_match[h] = current && hold_i[h].pcp_hold && pcp_hit;
     end
   end

@@ -112,32 +112,6 @@ module lub_recfg_holds
         && ((entry.kind != DEST_MCAST) || (entry.cls == other.cls));
   endfunction
 
-  // the destination of a flow without an entry is that of its PCP, which the row does not name,
-  // so it is known only when every PCP entry of the port that reaches a queue names the same one
-  function automatic pcp_entry_t fallback_entry(pcp_entry_t [NUM_PRIOS-1:0] entries);
-    pcp_entry_t entry;
-    entry = entries[0];
-    for (int c = int'(NUM_PRIOS) - 1; c >= 0; c--) begin
-      if (reaches(entries[c].kind)) begin
-        entry = entries[c];
-      end
-    end
-    return entry;
-  endfunction
-
-  function automatic logic fallback_known(pcp_entry_t [NUM_PRIOS-1:0] entries);
-    pcp_entry_t first;
-    logic known;
-    first = fallback_entry(entries);
-    known = reaches(first.kind);
-    for (int c = 0; c < int'(NUM_PRIOS); c++) begin
-      if (reaches(entries[c].kind) && !same_dest(entries[c], first)) begin
-        known = 1'b0;
-      end
-    end
-    return known;
-  endfunction
-
   // every queue that a frame of the port can reach through its PCP table, taking a multicast
   // entry as all its class queues so that no group lookup is needed per priority
   function automatic logic [NUM_QUEUES-1:0] fallback_mask(pcp_entry_t [NUM_PRIOS-1:0] entries);
@@ -147,6 +121,14 @@ module lub_recfg_holds
       mask = mask | dest_mask(entries[c], '1);
     end
     return mask;
+  endfunction
+
+  // the queues of the direction, indexed from its first queue
+  function automatic logic [LOCAL_QUEUES-1:0] local_queues(logic [NUM_QUEUES-1:0] mask, logic dir);
+    if (dir == 1'(DIR_DL)) begin
+      return mask[NUM_DL_QUEUES-1:0];
+    end
+    return LOCAL_QUEUES'(mask[NUM_QUEUES-1:NUM_DL_QUEUES]);
   endfunction
 
   // committed PCP tables, and the one this commit would make
@@ -266,7 +248,7 @@ module lub_recfg_holds
     end
   end
 
-  // old queues and new destination of the row
+  // the row's port in the committed PCP tables and in the staged ones
   pcp_entry_t [NUM_PRIOS-1:0] port_pcp_cur;
   pcp_entry_t [NUM_PRIOS-1:0] port_pcp_next;
 
@@ -281,74 +263,91 @@ module lub_recfg_holds
     end
   end
 
-  logic [NUM_QUEUES-1:0] old_mask;
-  logic [NUM_QUEUES-1:0] new_mask;
-  logic [NUM_QUEUES-1:0] fence_mask;
+  // candidate holds of the row, one for each distinct destination of the port's staged PCP
+  // entries when a flow entry is removed, and otherwise at most one, for its new destination
+  logic removal;
   logic row_dir;
   logic row_relevant;
-  logic [LOCAL_QUEUES-1:0] local_fence;
-  pcp_entry_t new_dest;
-  logic new_known;
+  logic [LOCAL_QUEUES-1:0] row_old;
+  pcp_entry_t [NUM_PRIOS-1:0] cand_dest;
+  logic [NUM_PRIOS-1:0][NUM_PRIOS-1:0] cand_set;
+  logic [NUM_PRIOS-1:0][LOCAL_QUEUES-1:0] cand_new;
+  logic [NUM_PRIOS-1:0] cand_need;
+
+  assign removal = !c_pcp_q && !c_new_valid_q;
 
   always_comb begin
-    if (c_pcp_q || c_new_valid_q) begin
-      new_dest  = c_new_q;
-      new_known = c_new_valid_q && reaches(c_new_q.kind);
+    logic [NUM_QUEUES-1:0] old_mask;
+    if (c_old_valid_q) begin
+      old_mask = dest_mask(c_old_q, groups_cur_i[MC_GROUP_W'(c_old_q.dest)]);
+    end else if (c_pcp_q) begin
+      old_mask = '0;
     end else begin
-      new_dest  = fallback_entry(port_pcp_next);
-      new_known = fallback_known(port_pcp_next);
+      old_mask = fallback_mask(port_pcp_cur);
     end
-
-    if (c_pcp_q) begin
-      old_mask = c_old_valid_q ? dest_mask(c_old_q, groups_cur_i[MC_GROUP_W'(c_old_q.dest)]) : '0;
-    end else begin
-      old_mask = c_old_valid_q ? dest_mask(c_old_q, groups_cur_i[MC_GROUP_W'(c_old_q.dest)]) :
-          fallback_mask(port_pcp_cur);
-    end
-    new_mask = new_known ? dest_mask(new_dest, groups_new_i[MC_GROUP_W'(new_dest.dest)]) : '0;
 
     // frames of a radio port go uplink, frames of a distributed-unit port downlink
     row_dir = port_is_du(c_port) ? 1'(DIR_DL) : 1'(DIR_UL);
-    if (row_dir == 1'(DIR_DL)) begin
-      old_mask[NUM_QUEUES-1:NUM_DL_QUEUES] = '0;
-      new_mask[NUM_QUEUES-1:NUM_DL_QUEUES] = '0;
-    end else begin
-      old_mask[NUM_DL_QUEUES-1:0] = '0;
-      new_mask[NUM_DL_QUEUES-1:0] = '0;
-    end
-    fence_mask = old_mask & ~new_mask;
-    local_fence = (row_dir == 1'(DIR_DL)) ? fence_mask[NUM_DL_QUEUES-1:0]
-                                           : LOCAL_QUEUES'(fence_mask[NUM_QUEUES-1:NUM_DL_QUEUES]);
+    row_old = local_queues(old_mask, row_dir);
     row_relevant = c_valid_q && (c_flow_pass_q != c_pcp_q);
+
+    for (int c = 0; c < int'(NUM_PRIOS); c++) begin
+      pcp_entry_t entry;
+      logic known;
+      if (removal) begin
+        entry = port_pcp_next[c];
+        known = reaches(entry.kind);
+        for (int o = 0; o < int'(NUM_PRIOS); o++) begin
+          cand_set[c][o] = reaches(port_pcp_next[o].kind) && same_dest(port_pcp_next[o], entry);
+          // the lowest PCP of a destination stands for it
+          if (o < c && cand_set[c][o]) begin
+            known = 1'b0;
+          end
+        end
+      end else begin
+        entry = c_new_q;
+        known = (c == 0) && c_new_valid_q && reaches(entry.kind);
+        cand_set[c] = '1;
+      end
+      cand_dest[c] = entry;
+      cand_new[c] = known ? local_queues(dest_mask(entry, groups_new_i[MC_GROUP_W'(entry.dest)]),
+                                         row_dir) : '0;
+      // a hold is needed when old frames may wait in a queue that is not among the new queues
+      cand_need[c] = row_relevant && (cand_new[c] != '0) && ((row_old & ~cand_new[c]) != '0);
+    end
   end
 
   logic m_valid_q;
-  logic m_need_q;
   logic m_dir_q;
   logic m_pcp_q;
   lub_flow_key_t m_key_q;
-  logic [LOCAL_QUEUES-1:0] m_fence_q;
-  pcp_entry_t m_dest_q;
+  logic [LOCAL_QUEUES-1:0] m_old_q;
+  logic [NUM_PRIOS-1:0] m_need_q;
+  pcp_entry_t [NUM_PRIOS-1:0] m_dest_q;
+  logic [NUM_PRIOS-1:0][NUM_PRIOS-1:0] m_set_q;
+  logic [NUM_PRIOS-1:0][LOCAL_QUEUES-1:0] m_new_q;
 
-  // a hold is needed when the flow has one new destination, a queue or a group, while old frames
-  // wait in a queue that is not among its new queues
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_valid_q <= 1'b0;
-      m_need_q  <= 1'b0;
       m_dir_q   <= 1'b0;
       m_pcp_q   <= 1'b0;
       m_key_q   <= '0;
-      m_fence_q <= '0;
+      m_old_q   <= '0;
+      m_need_q  <= '0;
       m_dest_q  <= '0;
+      m_set_q   <= '0;
+      m_new_q   <= '0;
     end else begin
       m_valid_q <= row_relevant;
-      m_need_q  <= row_relevant && (new_mask != '0) && (fence_mask != '0);
       m_dir_q   <= row_dir;
       m_pcp_q   <= c_pcp_q;
       m_key_q   <= c_key_q;
-      m_fence_q <= local_fence;
-      m_dest_q  <= new_dest;
+      m_old_q   <= row_old;
+      m_need_q  <= cand_need;
+      m_dest_q  <= cand_dest;
+      m_set_q   <= cand_set;
+      m_new_q   <= cand_new;
     end
   end
 
@@ -357,6 +356,7 @@ module lub_recfg_holds
   hold_state_e [NUM_DIRS-1:0][NUM_HOLDS-1:0] state_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] pcp_hold_q;
   lub_flow_key_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] key_q;
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][NUM_PRIOS-1:0] set_q;
   lub_epoch_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] epoch_q;
   pcp_entry_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] dest_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] mask_q;
@@ -367,8 +367,6 @@ module lub_recfg_holds
   logic remap_full_q;
   logic hold_pending_q;
   logic key_taken;
-  logic free_found;
-  logic [HOLD_W-1:0] free_slot;
   lub_port_t m_port;
 
   assign m_port = m_key_q[FLOW_KEY_W-1-:PORT_W];
@@ -401,14 +399,8 @@ module lub_recfg_holds
   end
 
   always_comb begin
-    key_taken  = 1'b0;
-    free_found = 1'b0;
-    free_slot  = '0;
-    for (int s = int'(NUM_HOLDS) - 1; s >= 0; s--) begin
-      if (state_q[m_dir_q][s] == HOLD_FREE) begin
-        free_found = 1'b1;
-        free_slot  = HOLD_W'(s);
-      end
+    key_taken = 1'b0;
+    for (int s = 0; s < int'(NUM_HOLDS); s++) begin
       if (!(state_q[m_dir_q][s] inside {HOLD_FREE, HOLD_STAGED})
           && pcp_hold_q[m_dir_q][s] == m_pcp_q && key_q[m_dir_q][s] == m_key_q) begin
         key_taken = 1'b1;
@@ -425,6 +417,60 @@ module lub_recfg_holds
     end
   end
 
+  // the needed holds of a row take the free slots of their direction in order, all in one cycle;
+  // the ranks of the free slots are taken a cycle ahead, which is safe because rows come every
+  // other cycle and only a hold that ends makes a slot free in between
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] free_q;
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][HOLD_W:0] slot_rank_q;
+  logic [NUM_DIRS-1:0][HOLD_W:0] free_count_q;
+  logic [NUM_PRIOS-1:0][PRIO_W:0] cand_rank;
+  logic [PRIO_W:0] need_count;
+  logic [NUM_HOLDS-1:0][NUM_PRIOS-1:0] take;
+  pcp_entry_t [NUM_HOLDS-1:0] take_dest;
+  logic [NUM_HOLDS-1:0][NUM_PRIOS-1:0] take_set;
+  logic [NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] take_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+      slot_rank_q <= '0;
+      free_count_q <= '0;
+    end else begin
+      for (int d = 0; d < int'(NUM_DIRS); d++) begin
+        logic [HOLD_W:0] count;
+        count = '0;
+        for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+          free_q[d][s] <= (state_q[d][s] == HOLD_FREE);
+          slot_rank_q[d][s] <= count;
+          count = count + (HOLD_W + 1)'(state_q[d][s] == HOLD_FREE);
+        end
+        free_count_q[d] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    need_count = '0;
+    for (int c = 0; c < int'(NUM_PRIOS); c++) begin
+      cand_rank[c] = need_count;
+      need_count   = need_count + (PRIO_W + 1)'(m_need_q[c]);
+    end
+    for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+      take_dest[s] = '0;
+      take_set[s]  = '0;
+      take_new[s]  = '0;
+      for (int c = 0; c < int'(NUM_PRIOS); c++) begin
+        take[s][c] = free_q[m_dir_q][s] && m_need_q[c]
+            && ((HOLD_W + 1)'(cand_rank[c]) == slot_rank_q[m_dir_q][s]);
+        if (take[s][c]) begin
+          take_dest[s] = m_dest_q[c];
+          take_set[s]  = m_set_q[c];
+          take_new[s]  = m_new_q[c];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_q <= 1'b0;
@@ -433,6 +479,7 @@ module lub_recfg_holds
       state_q <= '0;
       pcp_hold_q <= '0;
       key_q <= '0;
+      set_q <= '0;
       epoch_q <= '0;
       dest_q <= '0;
       mask_q <= '0;
@@ -447,7 +494,7 @@ module lub_recfg_holds
         if (m_valid_q && key_taken) begin
           hold_pending_q <= 1'b1;
         end
-        if (m_need_q && !free_found) begin
+        if ((HOLD_W + 1)'(need_count) > free_count_q[m_dir_q]) begin
           remap_full_q <= 1'b1;
         end
       end
@@ -456,12 +503,13 @@ module lub_recfg_holds
         for (int s = 0; s < int'(NUM_HOLDS); s++) begin
           unique case (state_q[d][s])
             HOLD_FREE: begin
-              if (m_need_q && free_found && m_dir_q == 1'(d) && free_slot == HOLD_W'(s)) begin
+              if (m_dir_q == 1'(d) && take[s] != '0) begin
                 state_q[d][s] <= HOLD_STAGED;
                 pcp_hold_q[d][s] <= m_pcp_q;
                 key_q[d][s] <= m_key_q;
-                dest_q[d][s] <= m_dest_q;
-                mask_q[d][s] <= m_fence_q;
+                set_q[d][s] <= take_set[s];
+                dest_q[d][s] <= take_dest[s];
+                mask_q[d][s] <= m_old_q & ~take_new[s];
               end
             end
             HOLD_STAGED: begin
@@ -516,6 +564,7 @@ module lub_recfg_holds
         hold_o[d][s].valid = (state_q[d][s] != HOLD_FREE) && (state_q[d][s] != HOLD_STAGED);
         hold_o[d][s].pcp_hold = pcp_hold_q[d][s];
         hold_o[d][s].key = key_q[d][s];
+        hold_o[d][s].pcp_set = set_q[d][s];
         hold_o[d][s].epoch = epoch_q[d][s];
         hold_o[d][s].new_mcast = (dest_q[d][s].kind == DEST_MCAST);
         hold_o[d][s].new_queue = hold_o[d][s].new_mcast ? '0 : dest_q[d][s].dest;
@@ -555,6 +604,22 @@ module lub_recfg_holds
   `LUB_ASSERT(OutcomeAfterCheck, accept_i || refuse_i |-> phase_q == LOG_IDLE && !c_valid_q)
   `LUB_ASSERT(AcceptOrRefuse, !(accept_i && refuse_i))
   `LUB_ASSERT(LogRowInRange, capture |-> row_q < log_count_i)
+  `LUB_ASSERT(NeedsOnlyInCheck, m_need_q != '0 |-> m_valid_q)
+  for (genvar s = 0; s < NUM_HOLDS; s++) begin : g_take_check
+    `LUB_ASSERT(OneCandidatePerSlot, $onehot0(take[s]))
+    `LUB_ASSERT(TakenSlotFree, take[s] != '0 |-> state_q[m_dir_q][s] == HOLD_FREE)
+  end
+  `LUB_ASSERT(RowsApart, m_valid_q |=> !m_valid_q)
+  for (genvar c = 0; c < NUM_PRIOS; c++) begin : g_cand_check
+    logic [NUM_HOLDS-1:0] slots;
+    always_comb begin
+      for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+        slots[s] = take[s][c];
+      end
+    end
+    `LUB_ASSERT(OneSlotPerCandidate, $onehot0(slots))
+  end
+  `LUB_ASSERT(ManyOnlyForRemoval, m_need_q[NUM_PRIOS-1:1] != '0 |-> !m_pcp_q)
   for (genvar d = 0; d < NUM_DIRS; d++) begin : g_dir_check
     for (genvar s = 0; s < NUM_HOLDS; s++) begin : g_slot_check
       `LUB_ASSERT(ReleaseWhileValid, hold_release_o[d][s] |-> hold_o[d][s].valid)

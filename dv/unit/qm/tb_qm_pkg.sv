@@ -539,6 +539,8 @@ package tb_qm_pkg;
           hold.valid = 1'b1;
           hold.pcp_hold = chance(30);
           hold.key = flow_key(lub_port_t'(port), FLOW_ID_W'($urandom_range(3)));
+          // the hold of a removal takes only some PCPs of its flow
+          hold.pcp_set = chance(50) ? '1 : NUM_PRIOS'($urandom);
           hold.epoch = lub_epoch_t'($urandom_range(1));
           hold.new_queue = lub_queue_t'(int'(cfg.queue_base) + rand_queue());
           holds[h] = hold;
@@ -570,9 +572,14 @@ package tb_qm_pkg;
         current = hold.valid && !epoch_before(f.epoch, hold.epoch);
         to_new_queue = !f.mcast && (int'(hold.new_queue) == int'(cfg.queue_base) + f.queue);
         flow_hit[h] = current && !hold.pcp_hold && f.flow_valid &&
-            hold.key == {lub_port_t'(f.port), f.flow_id} && (f.flow_hit || to_new_queue);
+            hold.key == {lub_port_t'(f.port), f.flow_id} && hold.pcp_set[f.pcp] &&
+            (f.flow_hit || to_new_queue);
         pcp_hit[h] = current && hold.pcp_hold && !f.flow_hit &&
             hold.key[19:16] == lub_port_t'(f.port) && hold.key[2:0] == f.pcp;
+        if (current && !hold.pcp_hold && f.flow_valid && hold.key == {lub_port_t'(f.port), f.flow_id}
+            && !hold.pcp_set[f.pcp] && (f.flow_hit || to_new_queue)) begin
+          stats["frames outside the PCP set of their flow hold"]++;
+        end
       end
       return (flow_hit != '0) ? flow_hit : pcp_hit;
     endfunction
@@ -586,7 +593,8 @@ package tb_qm_pkg;
         if (hold.pcp_hold) begin
           taken = !f.flow_hit && hold.key[19:16] == lub_port_t'(f.port) && hold.key[2:0] == f.pcp;
         end else begin
-          taken = f.flow_hit && f.flow_valid && hold.key == {lub_port_t'(f.port), f.flow_id};
+          taken = f.flow_hit && f.flow_valid && hold.key == {lub_port_t'(f.port), f.flow_id} &&
+              hold.pcp_set[f.pcp];
         end
         if (taken) begin
           f.queue = int'(hold.new_queue) - int'(cfg.queue_base);

@@ -23,6 +23,7 @@ module tb_recfg_holds;
     int new_queue;
     int new_group;
     int new_cls;
+    bit [NUM_PRIOS-1:0] pcp_set;
     int fence[int];
     bit released;
   } hold_t;
@@ -192,6 +193,7 @@ module tb_recfg_holds;
     entry.new_queue = new_queue;
     entry.new_group = 0;
     entry.new_cls = 0;
+    entry.pcp_set = '1;
     foreach (old_queues[i]) entry.fence[old_queues[i]] = -1;
     entry.released = 1'b0;
     expected.push_back(entry);
@@ -203,6 +205,25 @@ module tb_recfg_holds;
     expected[$].new_mcast = 1'b1;
     expected[$].new_group = group;
     expected[$].new_cls = cls;
+  endfunction
+
+  // a hold of a removed flow entry, for the PCPs whose staged entries name its destination
+  function automatic void expect_removal_hold(lub_flow_key_t key, lub_dest_t dest,
+                                              bit [NUM_PRIOS-1:0] pcp_set, int old_queues[$]);
+    if (dest.kind == DEST_MCAST) begin
+      expect_group_hold(1'b0, key, int'(dest.dest), int'(dest.cls), old_queues);
+    end else begin
+      expect_hold(1'b0, key, int'(dest.dest), old_queues);
+    end
+    expected[$].pcp_set = pcp_set;
+  endfunction
+
+  function automatic bit same_dest(hold_t entry, lub_hold_t seen);
+    if (seen.new_mcast != entry.new_mcast) return 1'b0;
+    if (entry.new_mcast) begin
+      return int'(seen.new_group) == entry.new_group && int'(seen.new_cls) == entry.new_cls;
+    end
+    return int'(seen.new_queue) == entry.new_queue;
   endfunction
 
   function automatic int holds_standing();
@@ -223,7 +244,7 @@ module tb_recfg_holds;
   endfunction
 
   // the check of a commit, then its acceptance or refusal
-  task automatic commit(input bit expect_pending, output bit accepted);
+  task automatic commit(input bit expect_pending, output bit accepted, input bit expect_full = 0);
     int waited;
     @(negedge clk);
     start = 1'b1;
@@ -236,7 +257,9 @@ module tb_recfg_holds;
     end
     if (!done) fail("the hold check did not finish");
     @(negedge clk);
-    if (remap_full) fail("REMAP_FULL with free holds");
+    if (remap_full != expect_full) begin
+      fail($sformatf("REMAP_FULL is %0d, expected %0d", remap_full, expect_full));
+    end
     if (hold_pending != expect_pending) begin
       fail($sformatf("HOLD_PENDING is %0d, expected %0d", hold_pending, expect_pending));
     end
@@ -301,31 +324,25 @@ module tb_recfg_holds;
             found = -1;
             foreach (expected[h]) begin
               if (!expected[h].released && expected[h].key == hold[d][s].key &&
-                  expected[h].pcp == hold[d][s].pcp_hold && dir_of(expected[h].key) == d) begin
+                  expected[h].pcp == hold[d][s].pcp_hold && dir_of(expected[h].key) == d &&
+                  same_dest(expected[h], hold[d][s])) begin
                 found = h;
               end
             end
             if (found < 0) begin
-              fail($sformatf("release of unexpected hold %h in slot %0d", hold[d][s].key, s));
+              fail($sformatf("release of unexpected hold %h to %s %0d class %0d in slot %0d",
+                             hold[d][s].key, hold[d][s].new_mcast ? "group" : "queue",
+                             hold[d][s].new_mcast ? int'(hold[d][s].new_group) :
+                             int'(hold[d][s].new_queue), hold[d][s].new_cls, s));
             end else begin
               if (!fences_passed(expected[found])) begin
                 fail($sformatf("hold %h released before its old queues passed their fences",
                                expected[found].key));
               end
-              if (hold[d][s].new_mcast != expected[found].new_mcast) begin
-                fail($sformatf("hold %h released to a %s, expected a %s", expected[found].key,
-                               hold[d][s].new_mcast ? "group" : "queue",
-                               expected[found].new_mcast ? "group" : "queue"));
-              end else if (!expected[found].new_mcast &&
-                           int'(hold[d][s].new_queue) != expected[found].new_queue) begin
-                fail($sformatf("hold %h released to queue %0d, expected %0d", expected[found].key,
-                               hold[d][s].new_queue, expected[found].new_queue));
-              end else if (expected[found].new_mcast &&
-                           (int'(hold[d][s].new_group) != expected[found].new_group ||
-                            int'(hold[d][s].new_cls) != expected[found].new_cls)) begin
-                fail($sformatf("hold %h released to group %0d class %0d, expected %0d class %0d",
-                               expected[found].key, hold[d][s].new_group, hold[d][s].new_cls,
-                               expected[found].new_group, expected[found].new_cls));
+              if (!expected[found].pcp && hold[d][s].pcp_set != expected[found].pcp_set) begin
+                fail($sformatf("hold %h released with PCP set %b, expected %b",
+                               expected[found].key, hold[d][s].pcp_set,
+                               expected[found].pcp_set));
               end
               expected[found].released = 1'b1;
             end
@@ -343,6 +360,110 @@ module tb_recfg_holds;
       end
     end
   end
+
+  // holds of removed flow entries, one for each destination of the port's staged PCP entries
+  task automatic removal_cases();
+    bit accepted;
+    int base;
+
+    // PCP entries of RU port 5: PCPs 0 and 1 to queue 70, 2 to 71, 3 to 72, the rest drop
+    add_dest_row(1'b1, key_of(5, 0), 1'b1, drop_dest(), 1'b1, unicast(70));
+    add_dest_row(1'b1, key_of(5, 1), 1'b1, drop_dest(), 1'b1, unicast(70));
+    add_dest_row(1'b1, key_of(5, 2), 1'b1, drop_dest(), 1'b1, unicast(71));
+    add_dest_row(1'b1, key_of(5, 3), 1'b1, drop_dest(), 1'b1, unicast(72));
+    commit(1'b0, accepted);
+    drain_epoch();
+    settle();
+
+    // one removal, three destinations, three holds
+    base = released_count();
+    add_dest_row(1'b0, key_of(5, 'h0701), 1'b1, unicast(74), 1'b0, drop_dest());
+    expect_removal_hold(key_of(5, 'h0701), unicast(70), 8'b0000_0011, '{74});
+    expect_removal_hold(key_of(5, 'h0701), unicast(71), 8'b0000_0100, '{74});
+    expect_removal_hold(key_of(5, 'h0701), unicast(72), 8'b0000_1000, '{74});
+    commit(1'b0, accepted);
+    if (holds_standing() != 3) fail($sformatf("%0d holds for a removal to three queues",
+                                               holds_standing()));
+    set_enq(74, 6);
+    drain_epoch();
+
+    set_out(74, 5);
+    settle();
+    if (released_count() != base) fail("a hold of a removal ended before its fence");
+    set_out(74, 6);
+    settle();
+    if (released_count() != base + 3) fail("the holds of a removal did not end at their fence");
+
+    // a destination among the old queues gives no hold; a PCP entry staged in the same commit
+    // is the one the removed flow's frames will find, and gives its own hold
+    base = released_count();
+    add_dest_row(1'b1, key_of(5, 1), 1'b1, unicast(70), 1'b1, unicast(75));
+    add_dest_row(1'b0, key_of(5, 'h0702), 1'b1, unicast(71), 1'b0, drop_dest());
+    expect_hold(1'b1, key_of(5, 1), 75, '{70});
+    expect_removal_hold(key_of(5, 'h0702), unicast(70), 8'b0000_0001, '{71});
+    expect_removal_hold(key_of(5, 'h0702), unicast(75), 8'b0000_0010, '{71});
+    expect_removal_hold(key_of(5, 'h0702), unicast(72), 8'b0000_1000, '{71});
+    commit(1'b0, accepted);
+    if (holds_standing() != 4) fail($sformatf("%0d holds for a removal and a PCP entry",
+                                               holds_standing()));
+    set_enq(71, 2);
+    drain_epoch();
+    set_out(71, 2);
+    settle();
+    if (released_count() != base + 4) fail("the holds of a removal did not end at their fence");
+
+    // each hold of a removal counts against the holds of its direction: 12 remaps and a removal
+    // to four destinations fit, one more remap does not
+    for (int extra = 1; extra >= 0; extra--) begin
+      for (int f = 0; f < 12 + extra; f++) begin
+        add_dest_row(1'b0, key_of(6, 'h0900 + f), 1'b1, unicast(76), 1'b1, unicast(77));
+      end
+      add_dest_row(1'b0, key_of(5, 'h0703), 1'b1, unicast(79), 1'b0, drop_dest());
+      if (extra == 0) begin
+        base = released_count();
+        for (int f = 0; f < 12; f++) expect_hold(1'b0, key_of(6, 'h0900 + f), 77, '{76});
+        expect_removal_hold(key_of(5, 'h0703), unicast(70), 8'b0000_0001, '{79});
+        expect_removal_hold(key_of(5, 'h0703), unicast(75), 8'b0000_0010, '{79});
+        expect_removal_hold(key_of(5, 'h0703), unicast(71), 8'b0000_0100, '{79});
+        expect_removal_hold(key_of(5, 'h0703), unicast(72), 8'b0000_1000, '{79});
+      end
+      commit(1'b0, accepted, extra == 1);
+      if (holds_standing() != (extra == 1 ? 0 : 16)) begin
+        fail($sformatf("%0d holds after a commit that %s", holds_standing(),
+                       extra == 1 ? "needs 17" : "needs 16"));
+      end
+    end
+    drain_epoch();
+    settle();
+    if (released_count() != base + 16) fail("the holds of a full commit did not end");
+    settle();
+
+    // downlink: the removal's destinations are two groups with a class and a queue, and a group
+    // whose queues include the old queue gives no hold
+    base = released_count();
+    groups[5] = NUM_RU'(8'b0010_0001);
+    add_dest_row(1'b1, key_of(9, 1), 1'b1, drop_dest(), 1'b1, group_dest(4, 2));
+    add_dest_row(1'b1, key_of(9, 2), 1'b1, drop_dest(), 1'b1, group_dest(3, 5));
+    add_dest_row(1'b1, key_of(9, 3), 1'b1, drop_dest(), 1'b1, unicast(20));
+    add_dest_row(1'b1, key_of(9, 4), 1'b1, drop_dest(), 1'b1, group_dest(5, 5));
+    add_dest_row(1'b1, key_of(9, 5), 1'b1, drop_dest(), 1'b1, group_dest(3, 6));
+    commit(1'b0, accepted);
+    drain_epoch();
+    add_dest_row(1'b0, key_of(9, 'h0901), 1'b1, unicast(2), 1'b0, drop_dest());
+    expect_removal_hold(key_of(9, 'h0901), group_dest(3, 5), 8'b0000_0101, '{2});
+    expect_removal_hold(key_of(9, 'h0901), unicast(20), 8'b0000_1000, '{2});
+    expect_removal_hold(key_of(9, 'h0901), group_dest(5, 5), 8'b0001_0000, '{2});
+    expect_removal_hold(key_of(9, 'h0901), group_dest(3, 6), 8'b0010_0000, '{2});
+    commit(1'b0, accepted);
+    if (holds_standing() != 4) fail($sformatf("%0d holds for a removal to groups",
+                                               holds_standing()));
+    set_enq(2, 9);
+    drain_epoch();
+
+    set_out(2, 9);
+    settle();
+    if (released_count() != base + 4) fail("the holds of a removal to groups did not end");
+  endtask
 
   initial begin
     bit accepted;
@@ -509,17 +630,22 @@ module tb_recfg_holds;
     settle();
     if (released_count() != 11) fail("the hold from a group did not end at its fence");
 
-    // removed entries: the PCP fallback of port 9 is one group, that of port 8 two queues
+    // removed entries: the PCP fallback of port 9 is one group, that of port 8 two queues, which
+    // give a hold each
     add_dest_row(1'b0, key_of(9, 'h0601), 1'b1, unicast(2), 1'b0, drop_dest());
     add_dest_row(1'b0, key_of(8, 'h0504), 1'b1, unicast(2), 1'b0, drop_dest());
-    expect_group_hold(1'b0, key_of(9, 'h0601), 3, 5, '{2});
+    expect_removal_hold(key_of(9, 'h0601), group_dest(3, 5), 8'b0000_0001, '{2});
+    expect_removal_hold(key_of(8, 'h0504), unicast(6), 8'b0000_0001, '{2});
+    expect_removal_hold(key_of(8, 'h0504), unicast(7), 8'b0000_0010, '{2});
     commit(1'b0, accepted);
-    if (holds_standing() != 1) fail($sformatf("%0d holds for two removals", holds_standing()));
+    if (holds_standing() != 3) fail($sformatf("%0d holds for two removals", holds_standing()));
     set_enq(2, 3);
     drain_epoch();
     set_out(2, 3);
     settle();
-    if (released_count() != 12) fail("the hold of a removal to a group did not end at its fence");
+    if (released_count() != 14) fail("the holds of the removals did not end at their fence");
+
+    removal_cases();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
