@@ -121,6 +121,8 @@ module lub_recfg
   logic hold_pending;
   logic hold_aged;
   logic flush_quiet;
+  logic [NUM_QUEUES-1:0] queue_off;
+  logic off_wait;
   lub_commit_err_e early_err;
   logic decide;
   lub_commit_err_e late_err;
@@ -235,6 +237,13 @@ module lub_recfg
   assign accept = decide && (late_err == COMMIT_OK);
   assign refuse = decide && (late_err != COMMIT_OK);
 
+  // queues that are flushed, as disabled or of a disabled port
+  always_comb begin
+    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+      queue_off[q] = !queue_enable_q[q] || !port_enable_q[cur_bank][q/NUM_PRIOS];
+    end
+  end
+
   lub_recfg_check u_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -274,7 +283,9 @@ module lub_recfg
       .out_frames_i      (out_frames_q),
       .hold_o            (hold_o),
       .hold_release_o    (hold_release_o),
-      .hold_parked_i     (hold_parked_i)
+      .hold_parked_i     (hold_parked_i),
+      .queue_off_i       (queue_off),
+      .off_wait_o        (off_wait)
   );
 
   lub_recfg_flush u_flush (
@@ -288,6 +299,7 @@ module lub_recfg
       .flush_queue_o (flush_queue_o),
       .flush_ready_i (flush_ready_i),
       .walker_idle_i (walker_idle_i),
+      .hold_wait_i   (off_wait),
       .quiet_o       (flush_quiet)
   );
 

@@ -13,6 +13,7 @@ module lub_recfg_flush
     output lub_queue_t [  NUM_DIRS-1:0]       flush_queue_o,
     input  logic       [  NUM_DIRS-1:0]       flush_ready_i,
     input  logic       [  NUM_DIRS-1:0]       walker_idle_i,
+    input  logic                              hold_wait_i,
     output logic                              quiet_o
 );
 
@@ -92,11 +93,12 @@ module lub_recfg_flush
     `LUB_ASSERT(FlushInDirection, valid_q |-> 32'(queue_q) - BASE < COUNT)
   end
 
-  // flushes and the walks behind them have finished
+  // flushes and the walks behind them have finished, and no hold is left to append frames to a
+  // flushed queue; the quiet cycles after the last such hold cover the count of its append
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= '0;
-    end else if (busy != '0) begin
+    end else if (busy != '0 || hold_wait_i) begin
       quiet_q <= '0;
     end else if (quiet_q != WAIT_W'(QUIET_CYCLES)) begin
       quiet_q <= quiet_q + 1'b1;

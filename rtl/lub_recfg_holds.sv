@@ -39,7 +39,10 @@ module lub_recfg_holds
     // holds, per direction
     output lub_hold_t      [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_o,
     output logic           [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_release_o,
-    input  logic           [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_parked_i
+    input  logic           [   NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_parked_i,
+    // queues disabled, or of a disabled port, and the holds that will append to them
+    input  logic           [ NUM_QUEUES-1:0]                queue_off_i,
+    output logic                                            off_wait_o
 );
 
   localparam int unsigned LOCAL_QUEUES = NUM_DL_QUEUES;
@@ -360,6 +363,7 @@ module lub_recfg_holds
   lub_epoch_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] epoch_q;
   pcp_entry_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] dest_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] mask_q;
+  logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] new_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0][15:0] fence_q;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] passed;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0][LOCAL_QUEUES-1:0] fence_load;
@@ -483,6 +487,7 @@ module lub_recfg_holds
       epoch_q <= '0;
       dest_q <= '0;
       mask_q <= '0;
+      new_q <= '0;
     end else begin
       drain_q <= drain_i;
 
@@ -510,6 +515,7 @@ module lub_recfg_holds
                 set_q[d][s] <= take_set[s];
                 dest_q[d][s] <= take_dest[s];
                 mask_q[d][s] <= m_old_q & ~take_new[s];
+                new_q[d][s] <= take_new[s];
               end
             end
             HOLD_STAGED: begin
@@ -595,6 +601,33 @@ module lub_recfg_holds
     end
   end
 
+  // a hold that appends to a disabled queue keeps the commit from its application, since its
+  // frames are flushed only once they are appended
+  logic [NUM_DIRS-1:0][LOCAL_QUEUES-1:0] local_off;
+  logic off_wait_q;
+
+  always_comb begin
+    for (int d = 0; d < int'(NUM_DIRS); d++) begin
+      local_off[d] = local_queues(queue_off_i, 1'(d));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      off_wait_q <= 1'b0;
+    end else begin
+      off_wait_q <= 1'b0;
+      for (int d = 0; d < int'(NUM_DIRS); d++) begin
+        for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+          if (hold_o[d][s].valid && ((new_q[d][s] & local_off[d]) != '0)) begin
+            off_wait_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign off_wait_o = off_wait_q;
   assign aged_o = aged_any_q;
   assign done_o = done_q;
   assign remap_full_o = remap_full_q;

@@ -1336,7 +1336,17 @@ module tb_csr;
     wait_applied(e + 2);
   endtask
 
+  function automatic bit ul_hold_stands(lub_flow_key_t key);
+    for (int s = 0; s < int'(NUM_HOLDS); s++) begin
+      if (hold[DIR_UL][s].valid && !hold[DIR_UL][s].pcp_hold && hold[DIR_UL][s].key == key) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic test_commit_errors();
+    int unsigned releases_before;
     bit [31:0] data;
     bit err;
     int error;
@@ -1423,6 +1433,44 @@ module tb_csr;
     commit(10'h001, error, over, index, returned);
     check(error == ERR_OK, "flow 1 remapped after the release");
     wait_applied(e + 1);
+
+    // a commit that disables the new queue of a standing hold is applied once the hold has ended,
+    // and one that disables only its old queue is not held back
+    command(CMD_ENQ, 64, int'(deq_frames[64]) + 4);
+    stage(1, 20'h0_0002, 32'h0000_4100, error);
+    e = int'(epoch);
+    commit(10'h001, error, over, index, returned);
+    check(error == ERR_OK, "remap of flow 2");
+    wait_applied(e + 1);
+    releases_before = releases;
+    wr(16'h012C, 32'h0000_FFFD);
+    commit(10'h001, error, over, index, returned);
+    check(error == ERR_OK, "queue 65 disabled");
+    core_cycles(200);
+    rd(APPLIED_EPOCH, data, err);
+    check(data[15:0] == 16'(e + 1) && ul_hold_stands(20'h0_0002),
+          "applied while a hold with the disabled queue among its new queues stands");
+    command(CMD_DEQ, 64, int'(enq_frames[64]));
+    wait_applied(e + 2);
+    check(releases > releases_before && !ul_hold_stands(20'h0_0002),
+          "applied before the hold of flow 2 ended");
+    wr(16'h012C, 32'h0000_FFFF);
+    command(CMD_ENQ, 64, int'(deq_frames[64]) + 2);
+    stage(1, 20'h0_0003, 32'h0000_4100, error);
+    commit(10'h001, error, over, index, returned);
+    check(error == ERR_OK, "remap of flow 3");
+    wait_applied(e + 3);
+    wr(16'h012C, 32'h0000_FFFB);
+    commit(10'h001, error, over, index, returned);
+    check(error == ERR_OK, "queue 66 disabled");
+    wait_applied(e + 4);
+    check(ul_hold_stands(20'h0_0003), "the hold of flow 3 ended before its fence");
+    command(CMD_DEQ, 64, int'(enq_frames[64]));
+    core_cycles(20);
+    check(!ul_hold_stands(20'h0_0003), "the hold of flow 3 did not end");
+    wr(16'h012C, 32'h0000_FFFF);
+    commit(10'h001, error, over, index, returned);
+    wait_applied(e + 5);
   endtask
 
 

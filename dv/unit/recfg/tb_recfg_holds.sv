@@ -52,6 +52,8 @@ module tb_recfg_holds;
   lub_hold_t [NUM_DIRS-1:0][NUM_HOLDS-1:0] hold;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_release;
   logic [NUM_DIRS-1:0][NUM_HOLDS-1:0] hold_parked;
+  logic [NUM_QUEUES-1:0] queue_off;
+  logic off_wait;
   logic aged;
 
   row_t log_rows[$];
@@ -95,7 +97,9 @@ module tb_recfg_holds;
       .out_frames_i      (out_frames),
       .hold_o            (hold),
       .hold_release_o    (hold_release),
-      .hold_parked_i     (hold_parked)
+      .hold_parked_i     (hold_parked),
+      .queue_off_i       (queue_off),
+      .off_wait_o        (off_wait)
   );
 
   // staging log
@@ -361,7 +365,8 @@ module tb_recfg_holds;
     end
   end
 
-  // holds of removed flow entries, one for each destination of the port's staged PCP entries
+  // holds of removed flow entries, one for each destination of the port's staged PCP entries,
+  // and the wait of a commit on holds that append to a disabled queue
   task automatic removal_cases();
     bit accepted;
     int base;
@@ -387,12 +392,22 @@ module tb_recfg_holds;
     set_enq(74, 6);
     drain_epoch();
 
+    // a disabled new queue keeps the commit waiting, a disabled old queue does not
+    queue_off[74] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (off_wait) fail("a hold waits for its disabled old queue");
+    queue_off[71] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!off_wait) fail("a hold with a disabled new queue does not keep the commit waiting");
     set_out(74, 5);
     settle();
     if (released_count() != base) fail("a hold of a removal ended before its fence");
+    if (!off_wait) fail("a standing hold with a disabled new queue stopped the wait");
     set_out(74, 6);
     settle();
     if (released_count() != base + 3) fail("the holds of a removal did not end at their fence");
+    if (off_wait) fail("the wait outlasted the hold with a disabled new queue");
+    queue_off = '0;
 
     // a destination among the old queues gives no hold; a PCP entry staged in the same commit
     // is the one the removed flow's frames will find, and gives its own hold
@@ -460,9 +475,18 @@ module tb_recfg_holds;
     set_enq(2, 9);
     drain_epoch();
 
+    // the queues of a group hold are those of its class on the member ports as staged
+    queue_off[5*8+5] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!off_wait) fail("a group hold with a disabled member queue does not keep the commit waiting");
+    queue_off = '0;
+    queue_off[1*8+4] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (off_wait) fail("a group hold waits for a queue of another class");
     set_out(2, 9);
     settle();
     if (released_count() != base + 4) fail("the holds of a removal to groups did not end");
+    queue_off = '0;
   endtask
 
   initial begin
@@ -481,6 +505,7 @@ module tb_recfg_holds;
     enq_frames = '0;
     out_frames = '0;
     hold_parked = '0;
+    queue_off = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
