@@ -251,9 +251,13 @@ module lub_recfg_holds
     end
   end
 
-  // the row's port in the committed PCP tables and in the staged ones
+  // the row's port in the committed PCP tables and in the staged ones, taken in the cycle after
+  // the capture; the captured row stays in place for one more cycle, when its holds are formed
   pcp_entry_t [NUM_PRIOS-1:0] port_pcp_cur;
   pcp_entry_t [NUM_PRIOS-1:0] port_pcp_next;
+  logic p_valid_q;
+  pcp_entry_t [NUM_PRIOS-1:0] port_pcp_cur_q;
+  pcp_entry_t [NUM_PRIOS-1:0] port_pcp_next_q;
 
   always_comb begin
     port_pcp_cur  = '0;
@@ -263,6 +267,18 @@ module lub_recfg_holds
         port_pcp_cur  = pcp_cur_q[p];
         port_pcp_next = pcp_next_q[p];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q       <= 1'b0;
+      port_pcp_cur_q  <= '0;
+      port_pcp_next_q <= '0;
+    end else begin
+      p_valid_q       <= c_valid_q;
+      port_pcp_cur_q  <= port_pcp_cur;
+      port_pcp_next_q <= port_pcp_next;
     end
   end
 
@@ -286,22 +302,23 @@ module lub_recfg_holds
     end else if (c_pcp_q) begin
       old_mask = '0;
     end else begin
-      old_mask = fallback_mask(port_pcp_cur);
+      old_mask = fallback_mask(port_pcp_cur_q);
     end
 
     // frames of a radio port go uplink, frames of a distributed-unit port downlink
     row_dir = port_is_du(c_port) ? 1'(DIR_DL) : 1'(DIR_UL);
     row_old = local_queues(old_mask, row_dir);
-    row_relevant = c_valid_q && (c_flow_pass_q != c_pcp_q);
+    row_relevant = p_valid_q && (c_flow_pass_q != c_pcp_q);
 
     for (int c = 0; c < int'(NUM_PRIOS); c++) begin
       pcp_entry_t entry;
       logic known;
       if (removal) begin
-        entry = port_pcp_next[c];
+        entry = port_pcp_next_q[c];
         known = reaches(entry.kind);
         for (int o = 0; o < int'(NUM_PRIOS); o++) begin
-          cand_set[c][o] = reaches(port_pcp_next[o].kind) && same_dest(port_pcp_next[o], entry);
+          cand_set[c][o] = reaches(port_pcp_next_q[o].kind)
+              && same_dest(port_pcp_next_q[o], entry);
           // the lowest PCP of a destination stands for it
           if (o < c && cand_set[c][o]) begin
             known = 1'b0;
@@ -634,7 +651,9 @@ module lub_recfg_holds
   assign hold_pending_o = hold_pending_q;
 
   `LUB_ASSERT(StartWhileIdle, start_i |-> phase_q == LOG_IDLE)
-  `LUB_ASSERT(OutcomeAfterCheck, accept_i || refuse_i |-> phase_q == LOG_IDLE && !c_valid_q)
+  `LUB_ASSERT(OutcomeAfterCheck,
+              accept_i || refuse_i |-> phase_q == LOG_IDLE && !c_valid_q && !p_valid_q && !m_valid_q)
+  `LUB_ASSERT(CapturedRowHeld, c_valid_q |-> !capture)
   `LUB_ASSERT(AcceptOrRefuse, !(accept_i && refuse_i))
   `LUB_ASSERT(LogRowInRange, capture |-> row_q < log_count_i)
   `LUB_ASSERT(NeedsOnlyInCheck, m_need_q != '0 |-> m_valid_q)
