@@ -90,7 +90,7 @@ Unit notes
 * A flow hold matches a frame by its port and flow identifier whether or not the lookup hit, because after the removal of an entry the frames of the flow miss the table. Such a frame is parked only when it goes to the hold's new destination and its PCP is in the hold's set, which holds every PCP except for a hold of a removal. The fallback cannot move while the hold stands, because a PCP entry of the port is refused with HOLD_PENDING, so the destination and set compares only keep each side list to the one queue or group it is appended to. The set bit is selected by the frame's PCP beside the key compare and the epoch compare, so the park decision gains no logic in series. A frame that matches a flow hold is not parked on a PCP hold.
 * A hold has one new destination, a queue or a group and class. A unicast frame is parked on the hold's side list in the frame-link memory, and a multicast frame is parked as its copies, linked in the outcome cycle into a side list of the hold in the copy memory of each member port, with the copies fixed at the first cell and counted in the read counts as for queued copies. At the release the unicast side list is spliced onto the new queue, and every member port splices its copy side list onto the queue of the hold's class through its own copy-memory write port, all in one cycle whatever the number of members and parked frames. The cells of a parked multicast frame are returned after the read of its last copy, as for any copy.
 * The log row of a removed flow entry does not name the PCP of the flow's frames, and a hold appends its side lists to one destination. A removal therefore gives a hold for each distinct destination of the port's PCP entries, as staged for the commit, with the set of PCPs that name it. The commit check reads the PCP rows of the log first, so the staged PCP table is complete when the flow rows are read. The check forms the candidates of a row (at most eight) in one cycle, and places them in the free slots of their direction in the next, in the order of their lowest PCP and by ranks of the free slots taken a cycle ahead, so a removal takes no more check time than any other row.
-* The application of a commit waits while a hold stands whose new queues include a queue that is disabled or belongs to a disabled port, because its parked frames and copies reach that queue, and are flushed, only when they are appended. Each hold keeps its new queues for this check, and the flush logic takes such a hold as a flush in progress, so the quiet cycles that end the wait start after the hold has ended and its append has been counted.
+* The application of a commit waits while a hold stands whose new queues include a queue that is disabled or belongs to a disabled port, because its parked frames and copies reach that queue, and are flushed, only when they are appended. Each hold keeps its new queues for this check, to which an accepted commit adds the queue of the hold's class on every port it adds to the group of a multicast hold, since the copies of later frames for that port are parked on the hold too. The flush logic takes such a hold as a flush in progress, so the quiet cycles that end the wait start after the hold has ended and its append has been counted.
 * Each hold keeps its own 16-bit fence for each of its old queues, loaded when the old epoch of its commit has left ingress and compared in serial order with the queue's count of frames started, returned unsent or flushed. That count is the dequeue count less the frames selected and neither started nor returned, which the transmit side reports per queue. It lags the events by a few cycles, which only delays the end of a hold. The dequeue count alone is not enough, because it counts a frame at selection and a selected frame can still wait behind a pause while a strict queue starts later frames of its flow. A fence shared by the holds of several commits would move with the latest commit and keep earlier holds, and the lossless frames parked on them, long after their own old frames had left.
 
 Memories

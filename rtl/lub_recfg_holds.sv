@@ -560,6 +560,13 @@ module lub_recfg_holds
               end
             end
           endcase
+
+          // a later commit that adds members to the group of a standing hold parks their copies
+          // on it too, so their queues join the new queues that the application waits on
+          if (MCAST_EN && accept_i && hold_o[d][s].valid && dest_q[d][s].kind == DEST_MCAST) begin
+            new_q[d][s] <= new_q[d][s] | local_queues(
+                member_mask(groups_new_i[MC_GROUP_W'(dest_q[d][s].dest)], dest_q[d][s].cls), 1'(d));
+          end
         end
       end
     end

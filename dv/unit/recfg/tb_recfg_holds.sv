@@ -483,6 +483,16 @@ module tb_recfg_holds;
     queue_off[1*8+4] = 1'b1;
     repeat (3) @(negedge clk);
     if (off_wait) fail("a group hold waits for a queue of another class");
+    queue_off = '0;
+
+    // a later commit adds port 6 to group 3, whose copies then wait on the hold for it too
+    queue_off[6*8+5] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (off_wait) fail("a group hold waits for a queue of a port outside its group");
+    groups[3] = NUM_RU'(8'b0100_0111);
+    commit(1'b0, accepted);
+    repeat (3) @(negedge clk);
+    if (!off_wait) fail("a group hold does not wait for a member added by a later commit");
     set_out(2, 9);
     settle();
     if (released_count() != base + 4) fail("the holds of a removal to groups did not end");
