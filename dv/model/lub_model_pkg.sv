@@ -348,11 +348,14 @@ package lub_model_pkg;
     lub_outcome taken;
   endclass
 
-  // a remap hold of an accepted commit and the frames its fences may count
+  // a remap hold of an accepted commit and the frames its fences may count; the hold of a
+  // removal takes only the frames of the PCPs in its set
   class lub_model_hold;
     int log_key;
     int epoch;
+    bit [7:0] pcps;
     int old_queues[$];
+    int new_queues[$];
     longint accept_cycle;
     longint fence_cycle;
     bit fenced[int];
@@ -470,8 +473,10 @@ package lub_model_pkg;
       commit_pending = 1'b0;
       commit_window = 1'b0;
       log_keys.delete();
-      remap_epoch.delete();
       remap_epochs.delete();
+      remap_pcps.delete();
+      disable_epoch = -1;
+      foreach (queue_disabled[q]) queue_disabled[q] = 1'b0;
       hold_end.delete();
       reset_holds();
       reset_carve();
@@ -778,17 +783,58 @@ package lub_model_pkg;
 
     // a remap hold: one new destination, a queue or a group, and an old queue not among its
     // queues
-    function bit makes_hold(int log_key, lub_bank old_bank, lub_staged old_regs, lub_bank new_bank,
-                            lub_staged new_regs);
-      int old_queues[$];
-      int new_queues[$];
-      entry_t dest;
-      key_queues(old_bank, old_regs, log_key, old_queues);
-      if (!key_destination(new_bank, log_key, dest)) return 1'b0;
-      entry_queues(dest, new_regs, log_key[19:16], new_queues);
+    function bit makes_hold(int old_queues[$], int new_queues[$]);
       if (new_queues.size() == 0) return 1'b0;
       foreach (old_queues[i]) if (!(old_queues[i] inside {new_queues})) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // a flow entry in the old bank and not in the new one
+    function bit is_removal(int log_key, lub_bank old_bank, lub_bank new_bank);
+      return !log_key[20] && old_bank.flows.exists(log_key[19:0]) &&
+          !new_bank.flows.exists(log_key[19:0]);
+    endfunction
+
+    // holds that a logged key gives at a commit, without epoch and fences; a removal gives one
+    // for each distinct destination of the port's staged PCP entries, with the PCPs that name it
+    function void key_holds(int log_key, lub_bank old_bank, lub_staged old_regs, lub_bank new_bank,
+                            lub_staged new_regs, ref lub_model_hold found[$]);
+      int port;
+      int old_queues[$];
+      entry_t dest;
+      entry_t dests[$];
+      bit [7:0] sets[$];
+      port = log_key[19:16];
+      key_queues(old_bank, old_regs, log_key, old_queues);
+      if (is_removal(log_key, old_bank, new_bank)) begin
+        for (int c = 0; c < NumPrios; c++) begin
+          bit known;
+          if (!reaches(new_bank.pcp[port][c])) continue;
+          known = 1'b0;
+          foreach (dests[d]) begin
+            if (same_destination(dests[d], new_bank.pcp[port][c])) begin
+              sets[d][c] = 1'b1;
+              known = 1'b1;
+            end
+          end
+          if (!known) begin
+            dests.push_back(new_bank.pcp[port][c]);
+            sets.push_back(8'(1 << c));
+          end
+        end
+      end else if (key_destination(new_bank, log_key, dest)) begin
+        dests.push_back(dest);
+        sets.push_back(8'hFF);
+      end
+      foreach (dests[d]) begin
+        lub_model_hold hold;
+        hold = new();
+        hold.log_key = log_key;
+        hold.pcps = sets[d];
+        hold.old_queues = old_queues;
+        entry_queues(dests[d], new_regs, port, hold.new_queues);
+        if (makes_hold(hold.old_queues, hold.new_queues)) found.push_back(hold);
+      end
     endfunction
 
     // checks of a commit request, in the order of the error table
@@ -833,24 +879,48 @@ package lub_model_pkg;
       holds_up   = 0;
       holds_down = 0;
       foreach (log_keys[i]) begin
-        if (makes_hold(log_keys[i], old_bank, regs[epoch&1], new_bank, shadow)) begin
-          if (is_ru(log_keys[i][19:16])) holds_up++;
-          else holds_down++;
-        end
+        lub_model_hold found[$];
+        key_holds(log_keys[i], old_bank, regs[epoch&1], new_bank, shadow, found);
+        if (is_ru(log_keys[i][19:16])) holds_up += found.size();
+        else holds_down += found.size();
       end
       if (holds_up > MaxHolds || holds_down > MaxHolds) return COMMIT_REMAP_FULL;
       return COMMIT_OK;
     endfunction
 
-    // keys whose queue changed, with the epochs of the changes, and the cycle by which each hold
-    // was seen to end
-    int remap_epoch[int];
+    // holds the staged entries would take in a direction
+    function int holds_needed(bit up);
+      int needed;
+      needed = 0;
+      foreach (log_keys[i]) begin
+        lub_model_hold found[$];
+        if (is_ru(log_keys[i][19:16]) != up) continue;
+        key_holds(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow, found);
+        needed += found.size();
+      end
+      return needed;
+    endfunction
+
+    // logged keys whose queue changed, with the epochs and PCP sets of their holds, and the cycle
+    // by which the holds of each epoch were seen to end
     int remap_epochs[int][$];
+    bit [7:0] remap_pcps[int][$];
     longint hold_end[int][int];
 
+    // the last commit that disabled a port or queue, and the queues disabled by then
+    int disable_epoch = -1;
+    bit queue_disabled[NumQueues];
+
     function void commit_accept(longint cycle = 0);
+      bit disabling;
       make_holds(cycle);
+      disabling = (regs[epoch&1].port_enable & ~shadow.port_enable) != 0;
+      foreach (queue_disabled[q]) begin
+        queue_disabled[q] = !shadow.queue_enable[q] || !shadow.port_enable[q/NumPrios];
+        if (regs[epoch&1].queue_enable[q] && !shadow.queue_enable[q]) disabling = 1'b1;
+      end
       epoch = (epoch + 1) & 16'hFFFF;
+      if (disabling) disable_epoch = epoch;
       regs[epoch&1] = shadow.copy();
       carve_commit(regs[epoch&1]);
       commit_pending = 1'b1;
@@ -895,19 +965,17 @@ package lub_model_pkg;
     endfunction
 
     function void make_holds(longint cycle);
-      lub_model_hold hold;
       foreach (log_keys[i]) begin
-        if (!makes_hold(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow))
-          continue;
-        hold = new();
-        hold.log_key = log_keys[i];
-        hold.epoch = (epoch + 1) & 16'hFFFF;
-        key_queues(bank[epoch&1], regs[epoch&1], log_keys[i], hold.old_queues);
-        hold.accept_cycle = cycle;
-        hold.fence_cycle = -1;
-        holds.push_back(hold);
-        remap_epoch[hold.log_key[19:0]] = hold.epoch;
-        remap_epochs[hold.log_key[19:0]].push_back(hold.epoch);
+        lub_model_hold found[$];
+        key_holds(log_keys[i], bank[epoch&1], regs[epoch&1], bank[(epoch+1)&1], shadow, found);
+        foreach (found[h]) begin
+          found[h].epoch = (epoch + 1) & 16'hFFFF;
+          found[h].accept_cycle = cycle;
+          found[h].fence_cycle = -1;
+          holds.push_back(found[h]);
+          remap_epochs[found[h].log_key].push_back(found[h].epoch);
+          remap_pcps[found[h].log_key].push_back(found[h].pcps);
+        end
       end
     endfunction
 
@@ -1037,14 +1105,18 @@ package lub_model_pkg;
     // the key are checked in full
     function bit key_released(int log_key, longint cycle);
       bit released;
+      int standing[$];
       released = 1'b1;
       for (int h = holds.size() - 1; h >= 0; h--) begin
-        if (holds[h].log_key != log_key) continue;
-        if (!hold_ended(holds[h], cycle)) begin
-          released = 1'b0;
-          continue;
-        end
-        hold_end[log_key&32'hF_FFFF][holds[h].epoch] = cycle;
+        if (holds[h].log_key != log_key || hold_ended(holds[h], cycle)) continue;
+        released = 1'b0;
+        standing.push_back(holds[h].epoch);
+      end
+
+      // the holds of one removal share an epoch, which is over once all of them are
+      for (int h = holds.size() - 1; h >= 0; h--) begin
+        if (holds[h].log_key != log_key || !hold_ended(holds[h], cycle)) continue;
+        if (!(holds[h].epoch inside {standing})) hold_end[log_key][holds[h].epoch] = cycle;
         holds.delete(h);
       end
       return released;
@@ -1078,6 +1150,30 @@ package lub_model_pkg;
         end
       end
       return pending;
+    endfunction
+
+    // holds that may stand in a direction
+    function void standing_holds(bit up, longint cycle, ref lub_model_hold found[$]);
+      found.delete();
+      foreach (holds[h]) begin
+        if (is_ru(holds[h].log_key[19:16]) == up && !hold_ended(holds[h], cycle))
+          found.push_back(holds[h]);
+      end
+    endfunction
+
+    // holds that may stand with a disabled queue among their new queues, which the application of
+    // a disabling commit waits for
+    function void bound_holds(longint cycle, ref lub_model_hold found[$]);
+      found.delete();
+      foreach (holds[h]) begin
+        if (hold_ended(holds[h], cycle)) continue;
+        foreach (holds[h].new_queues[q]) begin
+          if (queue_disabled[holds[h].new_queues[q]]) begin
+            found.push_back(holds[h]);
+            break;
+          end
+        end
+      end
     endfunction
 
     function bit flow_hold_stands(int port, longint cycle);
@@ -1732,16 +1828,17 @@ package lub_model_pkg;
       uncharge(frame, result);
     endfunction
 
-    // a frame that may have waited in a remap hold: each hold parks the frames of its key from
-    // its epoch on, until it is known to have ended
-    function bit held_on(int key, int frame_epoch, longint first_cycle);
+    // a frame that may have waited in a remap hold: each hold parks the frames of its key and
+    // PCP set from its epoch on, until it is known to have ended; a PCP of -1 matches any set
+    function bit held_on(int log_key, int pcp, int frame_epoch, longint first_cycle);
       int hold_epoch;
-      if (!remap_epochs.exists(key)) return 1'b0;
-      foreach (remap_epochs[key][i]) begin
-        hold_epoch = remap_epochs[key][i];
+      if (!remap_epochs.exists(log_key)) return 1'b0;
+      foreach (remap_epochs[log_key][i]) begin
+        hold_epoch = remap_epochs[log_key][i];
+        if (pcp >= 0 && !remap_pcps[log_key][i][pcp]) continue;
         if (!epoch_at_or_past(16'(frame_epoch), 16'(hold_epoch))) continue;
-        if (hold_end.exists(key) && hold_end[key].exists(hold_epoch) &&
-            first_cycle > hold_end[key][hold_epoch]) begin
+        if (hold_end.exists(log_key) && hold_end[log_key].exists(hold_epoch) &&
+            first_cycle > hold_end[log_key][hold_epoch]) begin
           continue;
         end
         return 1'b1;
@@ -1749,15 +1846,18 @@ package lub_model_pkg;
       return 1'b0;
     endfunction
 
+    // the logged key of an outcome: its flow entry, or its PCP entry
+    function int outcome_key(lub_outcome result);
+      return result.flow_hit ? int'(result.key) : (32'h100000 | int'(result.key));
+    endfunction
+
     // a hold of a flow also parks the frames of the flow that miss the table, as after the
     // removal of its entry
     function bit held(lub_outcome result, longint first_cycle);
-      if (held_on(result.key, result.epoch, first_cycle)) return 1'b1;
+      if (held_on(outcome_key(result), -1, result.epoch, first_cycle)) return 1'b1;
       return !result.flow_hit && result.flow_valid &&
-          held_on(result.flow_key, result.epoch, first_cycle);
+          held_on(int'(result.flow_key), int'(result.key[2:0]), result.epoch, first_cycle);
     endfunction
-
-
 
     // bound on the residence time of a lossless frame
     function int residence_bound(int port, int lossless_ahead_bytes[$], int lower_bytes);

@@ -315,6 +315,56 @@ class lub_env;
     return error;
   endfunction
 
+  // REMAP_FULL when the staged remaps need more holds than their direction has free: surely when
+  // the holds that surely stand leave too few, and either outcome while others may stand
+  function int holds_free(int error);
+    for (int up = 0; up < 2; up++) begin
+      lub_model_hold standing[$];
+      int needed;
+      int sure;
+      needed = model.holds_needed(up);
+      if (needed == 0) continue;
+      model.standing_holds(up, cycle_count, standing);
+      sure = 0;
+      foreach (standing[h]) begin
+        int waiting[$];
+        foreach (standing[h].certain[id]) waiting.push_back(id);
+        if (surely_waiting(waiting)) sure++;
+      end
+      if (needed + sure > MaxHolds) return COMMIT_REMAP_FULL;
+      if (needed + standing.size() > MaxHolds && error == COMMIT_REMAP_FULL) return error;
+    end
+    return COMMIT_OK;
+  endfunction
+
+  // a disabling commit is applied only once the holds with a disabled new queue have ended, so
+  // none may still fence a frame that waited behind a pause of an enabled queue throughout
+  function void check_bound_holds(int wait_epoch);
+    lub_model_hold bound[$];
+    if (wait_epoch != model.disable_epoch) return;
+    model.bound_holds(cycle_count, bound);
+    foreach (bound[h]) begin
+      foreach (bound[h].certain[id]) begin
+        lub_model_frame frame;
+        frame = model.frames[id];
+        foreach (frame.outcomes[0].queues[j]) begin
+          int queue;
+          queue = frame.outcomes[0].queues[j];
+          if (!(queue inside {bound[h].old_queues}) || model.queue_disabled[queue] ||
+              frame.sent_queues.exists(queue) || frame.flushed.exists(queue))
+            continue;
+          if (scoreboard.paused_throughout(queue / NumPrios, queue % NumPrios, frame.last_cycle,
+                                           cycle_count)) begin
+            fail($sformatf(
+                 "epoch %0d was applied while the hold of key %h on queues %p stood: frame %0d waits in queue %0d",
+                 wait_epoch, bound[h].log_key, bound[h].new_queues, id, queue));
+            return;
+          end
+        end
+      end
+    end
+  endfunction
+
   function void report_holds();
     foreach (model.holds[h]) begin
       $display("hold of key %h, epoch %0d, accepted at %0d, fenced at %0d, old queues %p",
@@ -350,6 +400,7 @@ class lub_env;
       holds_completed();
     end
     expected = model.check_commit(ports, expected_over, expected_index);
+    if (expected == COMMIT_OK) expected = holds_free(error);
     if (expected != COMMIT_BUSY &&
         hold_outcome(model.aged_holds(start, waiting), waiting, COMMIT_BUSY, error) == COMMIT_BUSY)
       expected = COMMIT_BUSY;
@@ -398,6 +449,7 @@ class lub_env;
     apb.wait_applied(wait_epoch, polls);
     apb.wait_commit_done(done);
     if (done) holds_completed();
+    check_bound_holds(wait_epoch);
 
     // a commit that never completes is reported once, not again at every later stage
     model.commit_complete();

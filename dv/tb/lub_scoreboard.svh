@@ -794,10 +794,10 @@ class lub_scoreboard;
   function void report_hold(lub_outcome outcome, longint first_cycle);
     $display("key %h of the frame: epoch %0d, first beat at %0d", outcome.key, outcome.epoch,
              first_cycle);
-    if (model.remap_epochs.exists(outcome.key))
-      $display("  remapped at epochs %p", model.remap_epochs[outcome.key]);
-    if (model.hold_end.exists(outcome.key))
-      $display("  holds seen ended %p", model.hold_end[outcome.key]);
+    if (model.remap_epochs.exists(model.outcome_key(outcome)))
+      $display("  remapped at epochs %p", model.remap_epochs[model.outcome_key(outcome)]);
+    if (model.hold_end.exists(model.outcome_key(outcome)))
+      $display("  holds seen ended %p", model.hold_end[model.outcome_key(outcome)]);
   endfunction
 
   // the frames still expected in a queue, for the report of a refused commit
