@@ -1114,6 +1114,7 @@ endclass
 `include "lub_tests_mcast_drain.svh"
 `include "lub_tests_vrecfg.svh"
 `include "lub_tests_holds.svh"
+`include "lub_tests_vholds.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1331,6 +1332,9 @@ function automatic lub_test make_test(string name, lub_env env);
       remap_removal_group = new(env);
       return remap_removal_group;
     end
+    "hold_removal_staged_pcp", "hold_removal_split", "drain_with_standing_hold",
+        "mcast_drain_return":
+    return make_vholds_test(name, env);
     default: return null;
   endcase
 endfunction
