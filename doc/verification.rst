@@ -42,7 +42,7 @@ Each frame carries the ingress port and a unique frame number in its source MAC 
 Reference model
 ---------------
 
-``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
+``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. The removal of a flow entry gives one hold for each distinct destination of its port's PCP entries as staged for the commit, which parks only the frames whose PCP names that destination. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
 
 Checks
 ------
@@ -74,6 +74,8 @@ The interface specification leaves some outcomes open, and the model then accept
 * A lossless frame that begins in a commit window may take either epoch, so its residence bound is checked only when every queue it may have taken on its port is lossless, strict and not held.
 * Admission decides cells in arrival order, so a lossy frame is expected to be admitted only if it still fits after every other frame still arriving when it ends has taken, in the same pool and queue, every cell it could have received by then (one beat a cycle, at most its length). A lossy frame that fits only without those cells may be dropped, and either outcome is accepted for it as above.
 * A hold ends some time after the last frame its fences count has started. The specification bounds that time only by cycles in which no frame of the hold's direction reaches its enqueue, wait or discard, which traffic can keep from coming, and does not bound the time from a frame's start to its first beat out. A frame is taken as surely counted when it has one epoch, is expected to be admitted, sits in an old queue of the hold and ended 64 cycles or more before the COMMIT write that accepted the hold. A commit whose staged entries meet a hold (the same key, a PCP hold of the port of a staged flow entry, or a flow hold of the port of a staged PCP entry) is expected to be refused with HOLD_PENDING while a surely counted frame has not left and its priority has been paused since it arrived. It is expected to be accepted once every frame the fences may count has left 1,024 cycles or more before the COMMIT write. Between the two either outcome is accepted, counted as ``METRIC hold_uncertain``, and an acceptance obliges every surely counted frame to leave within 2,048 cycles of it. The same rule decides BUSY for a hold 32,768 or more epochs old.
+* REMAP_FULL counts the holds that still stand. A commit is expected to be refused when the holds it needs and the holds that surely stand (by the rule above) exceed 16 in one direction, and either outcome is accepted while the holds that may stand would exceed it.
+* After the wait on a commit that disables a port or queue, a hold with a disabled queue among its new queues must not still count a frame that has waited behind a pause of an enabled old queue since it arrived.
 * A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queues pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked on every egress port, for the copies of a multicast destination as for unicast frames.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
@@ -175,6 +177,18 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - remap_unicast_group, remap_removal_group
      - A downlink flow moved under load from a queue of RU port 0 to a group of RU ports 0 to 2 while its older frames wait behind a pause on port 0, then from the group to a queue of RU port 1 while its older copies wait behind a pause on port 1, and a downlink flow whose entry is removed while its older frames wait behind a pause, so that it falls back to a PCP entry that names a group.
      - No newer frame or copy of the flow leaves any member port while older ones wait, every frame and copy arrives, and the flow's order holds on each egress port.
+   * - hold_removal_staged_pcp
+     - Under load, one commit removes an uplink flow's entry and moves the PCP entry that its frames fall back to, while the flow's older frames wait in a paused queue, with the flow in a lossless class.
+     - No newer frame of the flow leaves while older ones wait, the flow's order holds on its egress port, and no lossless frame is dropped.
+   * - hold_removal_split
+     - Under load, an uplink flow's entry removed while the PCP entries of its port name three queues on two DU ports, and a downlink flow's entry removed while they name a queue and a group, each with the older frames in a paused queue and frames sent with every PCP. Then 14 flow moves stand behind a pause and a removal that needs three more holds is committed.
+     - No newer frame or copy leaves while older ones wait, the older frames leave ahead of the newer ones of each PCP set, each destination gets the frames of its set in order, and the removal is refused with REMAP_FULL with EPOCH and the staging log unchanged, then accepted once the 14 holds have ended.
+   * - drain_with_standing_hold
+     - Under load, a downlink flow moved from a paused queue of RU port 2 to a queue of RU port 1, and then another to a group of RU ports 1 and 3, and in each case port 1 drained while the hold stands.
+     - APPLIED_EPOCH stays short of the drain for 2,000 cycles while the pause lasts. After the wait, the older frames have left, no newer frame leaves port 1, the group's copies reach port 3 in order, QUEUE_DEPTH, QUEUE_FRAMES and COPY_USED of port 1 read zero, and with the load stopped FREE_CELLS reads 16,384 and MC_CELLS zero.
+   * - mcast_drain_return
+     - 32 multicast frames whose copies on RU port 1 have been sent and whose copies wait on paused RU port 0, then port 0 drained while RU ports 1 to 7 send a backlog of short frames at line rate.
+     - MC_CELLS reads zero within 2 cycles per cell walked plus 100 cycles of the acceptance, plus one cycle for each frame started on another port in that time and one more per port, measured from the last read that still showed cells to the end of the COMMIT_STATUS read that showed the acceptance.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
      - The old port's frames leave first, the new port starts within 64 cycles of the old port's last frame, and a hold with an idle old queue ends without more traffic.
