@@ -106,17 +106,17 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A port or queue disabled while a remap hold stands keeps the frames and copies parked for it on the hold, so after the wait its COPY_USED is not zero and FREE_CELLS is below 16,384 until the hold's old queue is released.
      - wrong register value, cells not returned
      - The application also waits until every hold that stands with a disabled queue among its new queues has ended, so its parked frames and copies are appended and flushed first.
-     - csr_regs (the application waits for the hold), recfg_holds (which holds are waited for)
+     - drain_with_standing_hold, csr_regs (the application waits for the hold), recfg_holds (which holds are waited for)
    * - M3
      - One commit removes a flow entry and stages a PCP entry of the same port. The rule against a PCP entry over a flow hold covers holds from earlier commits only, so the flow's newer frames can reach a new fallback queue ahead of its older frames.
      - reorder
      - The new destinations of a removed flow entry are read from the port's PCP table as staged for the commit, which the commit check completes from the PCP rows of the log before it reads the flow rows.
-     - recfg_holds (a removal committed with a PCP entry of its port)
+     - hold_removal_staged_pcp, recfg_holds (a removal committed with a PCP entry of its port)
    * - M4
      - A flow entry is removed while the port's PCP entries name several destinations. The removal gets no hold, and the flow's newer frames can pass older ones queued in a paused queue.
      - reorder
      - A removal gives one hold for each distinct destination of the port's staged PCP entries, keyed by the flow and the set of PCPs that name it, and each counts against REMAP_FULL. A hold of a removal parks only the frames whose PCP is in its set.
-     - recfg_holds (holds, sets and REMAP_FULL), qm_ul and qm_dl (parking by PCP set)
+     - hold_removal_split, recfg_holds (holds, sets and REMAP_FULL), qm_ul and qm_dl (parking by PCP set)
    * - M5
      - The fences of a hold count the frames of every flow in its old queues, so a lossless flow held behind a lossy round-robin queue of 500 large frames stays parked for about 97,000 cycles.
      - missed target
