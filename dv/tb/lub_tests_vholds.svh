@@ -22,7 +22,9 @@ class lub_test_vholds extends lub_test_more;
 
   // the load stays below the line rate of the egress ports it shares
   function void load_rates(int ru_percent, int du_percent);
-    for (int p = 0; p < NumPorts; p++) env.driver[p].rate_percent = p < NumRu ? ru_percent : du_percent;
+    for (int p = 0; p < NumPorts; p++) begin
+      env.driver[p].rate_percent = p < NumRu ? ru_percent : du_percent;
+    end
   endfunction
 
   function bit [79:0] queue_mask(int queues[$]);
@@ -53,8 +55,8 @@ class lub_test_vholds extends lub_test_more;
 
   task check_sent(int port, int group[int], string what);
     if (count_seen(port, group) != group.num()) begin
-      fail($sformatf("port %0d sent %0d of the %0d %s", port, count_seen(port, group), group.num(),
-                     what));
+      fail($sformatf(
+           "port %0d sent %0d of the %0d %s", port, count_seen(port, group), group.num(), what));
     end
   endtask
 
@@ -83,8 +85,12 @@ class lub_test_vholds extends lub_test_more;
     while (cycle_count - start < length) begin
       env.apb.reg_read(RegAppliedEpoch, value);
       if (epoch_at_or_past(value[15:0], 16'(wait_epoch))) begin
-        fail($sformatf("epoch %0d was applied %0d cycles after its commit, %s", wait_epoch,
-                       cycle_count - start, why));
+        fail($sformatf(
+             "epoch %0d was applied %0d cycles after its commit, %s",
+             wait_epoch,
+             cycle_count - start,
+             why
+             ));
         return;
       end
       env.cycles(100);
@@ -174,10 +180,10 @@ class lub_test_hold_removal_split extends lub_test_vholds;
 
   // uplink: PCPs 0 to 2 to queue 67, 3 to 5 to queue 69, 6 and 7 to queue 75
   task three_queues();
-    int older[int];
-    int later[int];
-    int part[int];
-    int pcps[$];
+    int older [int];
+    int later [int];
+    int part  [int];
+    int pcps  [$];
     int error;
     pcps = '{0, 1, 2, 3, 4, 5, 6, 7};
     env.pause.set(8, 8'h04);
@@ -206,10 +212,10 @@ class lub_test_hold_removal_split extends lub_test_vholds;
 
   // downlink: PCPs 0 to 3 to queue 11, 4 to 7 to group 5 (RU ports 1 and 3, class 5)
   task queue_and_group();
-    int older[int];
-    int later[int];
-    int part[int];
-    int pcps[$];
+    int older [int];
+    int later [int];
+    int part  [int];
+    int pcps  [$];
     int error;
     pcps = '{0, 1, 2, 3, 4, 5, 6, 7};
     env.pause.set(1, 8'h04);
@@ -261,8 +267,8 @@ class lub_test_hold_removal_split extends lub_test_vholds;
     env.commit(10'h001, error, COMMIT_REMAP_FULL);
     env.expect_reg(RegEpoch, epoch_before, 32'hFFFF, "EPOCH after a REMAP_FULL refusal");
     env.apb.reg_read(RegStageStatus, status);
-    if (status[13:8] != 1) fail($sformatf("LOG_COUNT reads %0d after REMAP_FULL, expected 1",
-                                          status[13:8]));
+    if (status[13:8] != 1)
+      fail($sformatf("LOG_COUNT reads %0d after REMAP_FULL, expected 1", status[13:8]));
 
     // the same staged removal is accepted once the 14 holds have ended
     env.pause.set(8, 8'h00);
@@ -278,7 +284,9 @@ class lub_test_hold_removal_split extends lub_test_vholds;
   task body();
     int error;
     for (int c = 0; c < NumPrios; c++) begin
-      env.add_flow(make_flow(0, 1'b0, 0, 1'b1, c, KIND_UNICAST, c < 3 ? 67 : c < 6 ? 69 : 75, c % 8));
+      int queue;
+      queue = c < 3 ? 67 : c < 6 ? 69 : 75;
+      env.add_flow(make_flow(0, 1'b0, 0, 1'b1, c, KIND_UNICAST, queue, c));
       if (c < 4) env.add_flow(make_flow(8, 1'b0, 0, 1'b1, c, KIND_UNICAST, 11, 3));
       else env.add_flow(make_flow(8, 1'b0, 0, 1'b1, c, KIND_MULTICAST, 5, 5));
     end
@@ -373,7 +381,9 @@ class lub_test_drain_with_standing_hold extends lub_test_vholds;
   task body();
     env.add_flow(make_flow(8, 1'b0, 0, 1'b1, 0, KIND_UNICAST, 17, 1));
     env.add_flow(make_flow(8, 1'b0, 0, 1'b1, 1, KIND_UNICAST, 3, 1));
-    for (int c = 0; c < 4; c++) env.add_flow(make_flow(9, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 4), 0));
+    for (int c = 0; c < 4; c++) begin
+      env.add_flow(make_flow(9, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 4), 0));
+    end
     for (int p = 0; p < NumRu; p++) begin
       if (p != 1) env.add_flow(make_flow(p, 1'b0, 0, 1'b1, 0, KIND_UNICAST, 64 + 8 * (p % 2), 0));
     end
@@ -426,8 +436,12 @@ class lub_test_mcast_drain_return extends lub_test_vholds;
     bit [31:0] value;
     group_flow = make_flow(8, 1'b1, 'h0A41, 1'b1, 1, KIND_MULTICAST, 7, 1);
     env.add_flow(group_flow);
-    for (int c = 0; c < 4; c++) env.add_flow(make_flow(8, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 1), 0));
-    for (int c = 0; c < 3; c++) env.add_flow(make_flow(9, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 5), 0));
+    for (int c = 0; c < 4; c++) begin
+      env.add_flow(make_flow(8, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 1), 0));
+    end
+    for (int c = 0; c < 3; c++) begin
+      env.add_flow(make_flow(9, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 5), 0));
+    end
     env.write(RegMcGroup + 16'(4 * 7), 8'h03);
     env.apply_plan(env.plan);
     start_watch(10'h0FF);
@@ -489,7 +503,10 @@ class lub_test_mcast_drain_return extends lub_test_vholds;
     if (last_stored - accepted > bound) begin
       fail($sformatf(
            "MC_CELLS still read nonzero %0d cycles after the drain of %0d cells was accepted, bound %0d",
-           last_stored - accepted, cells, bound));
+           last_stored - accepted,
+           cells,
+           bound
+           ));
     end
     env.wait_applied(env.epoch);
     for (int q = 0; q < NumPrios; q++) env.scoreboard.flush_queue(q);
