@@ -424,7 +424,7 @@ Commit timing
      - every frame of the old epoch on every port has reached its outcome, and the staging log has been copied into the old bank
      - Staging is open again.
    * - application
-     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty and the walker has taken every frame and copy flushed from them (see Enables and flushes)
+     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty, the walker has taken every frame and copy flushed from them, and every hold with a disabled queue among its new queues has ended (see Enables and flushes)
      - APPLIED_EPOCH takes the commit's epoch and IRQ_STATUS.COMMIT_APPLIED is set. COMMIT_STATUS.BUSY clears once completion and application have both happened.
 
 Each named port crosses within 1,300 cycles of acceptance when the frames in progress arrive and leave at line rate. The return of cells after a flush runs at about one cell per cycle and is not part of the crossing.
@@ -432,7 +432,7 @@ Each named port crosses within 1,300 cycles of acceptance when the frames in pro
 Remap holds
 ~~~~~~~~~~~
 
-A staged entry gives a remap hold, so that the order of its flow is kept on every egress port, when its frames have one new destination and the entry had an old queue that is not among the new queues. A destination is a queue, or a multicast group with a class, whose queues are the queue of that class on each member port of the group as staged for the commit, enabled or not. The old queues of an entry are the queues of its old destination under the group memberships in force, or for a flow that had no entry every queue that the port's committed PCP table reaches, where a multicast PCP entry counts as the queue of its class on every RU port. A PCP entry gives a hold keyed by port and PCP. The new destinations of a removed flow entry are those of its PCP fallback, read from the port's PCP table as staged for the commit, so that a PCP entry staged in the same commit is the one its frames will find. A removal gives one hold for each distinct destination that the port's PCP entries reach (a queue, or a group and class in the build with MCAST_EN), keyed by the flow and the set of PCPs whose entries name that destination, with the flow's old queues as the old queues of each. PCP entries that drop reach no destination and give no hold. Each such hold counts against the holds of its direction (REMAP_FULL), and a destination that is among the old queues gives no hold, as for any entry. A hold thus names its key, the commit's epoch, its old queues and its new destination.
+A staged entry gives a remap hold, so that the order of its flow is kept on every egress port, when its frames have one new destination and the entry had an old queue that is not among the new queues. A destination is a queue, or a multicast group with a class, whose queues are the queue of that class on each member port of the group as staged for the commit, enabled or not. The old queues of an entry are the queues of its old destination under the group memberships in force, or for a flow that had no entry every queue that the port's committed PCP table reaches, where a multicast PCP entry counts as the queue of its class on every RU port. A PCP entry gives a hold keyed by port and PCP. The new destinations of a removed flow entry are those of its PCP fallback, read from the port's PCP table as staged for the commit, so that a PCP entry staged in the same commit is the one its frames will find. A removal gives one hold for each distinct destination that the port's PCP entries reach (a queue, or a group and class in the build with MCAST_EN), keyed by the flow and the set of PCPs whose entries name that destination, with the flow's old queues as the old queues of each. PCP entries that drop reach no destination and give no hold. Each such hold counts against the holds of its direction (REMAP_FULL), and a destination whose queues include every old queue gives no hold, as for any entry. A hold thus names its key, the commit's epoch, its old queues and its new destination.
 
 While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table and match no flow hold) whose epoch is the commit's or a later one wait on the hold instead of entering their queues. A flow hold also takes the frames of its flow that miss the flow table and are bound for its new destination, as after the removal of the flow's entry. A hold of a removal takes only the frames whose PCP is in its set. A multicast frame waits as its copies, one for each member port, which are fixed at its first cell as for every multicast frame, and its cells are returned when its last copy has been read or flushed.
 
@@ -449,7 +449,7 @@ Enables and flushes
 
 A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. The walker takes each flushed frame and copy in turn. A flushed copy returns its copy budget when the walker takes it, and the walker then counts each of its cells through a port of the read counts of its own, so the reads of other ports never delay that count. A cell is returned when its last copy has been read or flushed, so a cell that a copy on another member port still holds stays stored, and counted in MC_CELLS, until that copy is sent or flushed. A cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain whose last copy is flushed are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port).
 
-The application of a commit that disables a port or queue waits until the flushed queues are empty and the walker has taken every flushed frame and copy, counted every cell of them and returned the cells that no other copy holds. It also waits until every hold that stands with a disabled queue among its new queues has ended, because the frames and copies parked on such a hold reach their queue only when it is appended, and are flushed then. A hold whose old queue is paused on another port can therefore delay the application for as long as it stands. The application does not wait for cells that copies on other ports still hold. For example, 16 frames of 10 cells each have copies queued on RU ports 0 and 1, port 1 is paused, and port 0 is drained. The commit is applied once the 16 copies of port 0 are flushed and their 160 cells counted, and the 160 cells stay stored until port 1 sends its copies or is drained in turn. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero. With no other traffic, and no copy of the flushed frames left on another port, FREE_CELLS reads 16,384.
+The application of a commit that disables a port or queue waits until the flushed queues are empty and the walker has taken every flushed frame and copy, counted every cell of them and returned the cells that no other copy holds. It also waits until every hold that stands with a disabled queue among its new queues has ended, because the frames and copies parked on such a hold reach their queue only when it is appended, and are flushed then. A hold whose old queue is paused on another port can therefore delay the application for as long as it stands. The new queues of a multicast hold also include the queue of its class on each port that a later commit adds to its group, because the copies of later frames for that port wait on the hold too. The application does not wait for cells that copies on other ports still hold. For example, 16 frames of 10 cells each have copies queued on RU ports 0 and 1, port 1 is paused, and port 0 is drained. The commit is applied once the 16 copies of port 0 are flushed and their 160 cells counted, and the 160 cells stay stored until port 1 sends its copies or is drained in turn. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero. With no other traffic, and no copy of the flushed frames left on another port, FREE_CELLS reads 16,384.
 
 Partition changes
 ~~~~~~~~~~~~~~~~~
