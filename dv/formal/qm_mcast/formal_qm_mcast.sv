@@ -95,6 +95,9 @@ module formal_qm_mcast
   logic         [      CELLS-1:0][        1:0] walking_q;
   logic         [      CELLS-1:0][        1:0] walking_d;
   logic         [      CELLS-1:0][        2:0] age_q;
+  // member ports whose copy of the cell was read, and whose copy was flushed
+  logic         [      CELLS-1:0][        1:0] copies_read_q;
+  logic         [      CELLS-1:0][        1:0] copies_flushed_q;
 
   // open frame per ingress port
   logic         [            1:0]              open_q;
@@ -120,6 +123,7 @@ module formal_qm_mcast
   logic         [            4:0]              queued_count;
   logic         [            4:0]              flight_count;
   logic         [            4:0]              copy_count;
+  logic         [            4:0]              group_sum;
 
   function automatic logic [5:0] design_queue(logic [1:0] local_queue);
     return {2'b00, local_queue[1], 2'b00, local_queue[0]};
@@ -218,12 +222,21 @@ module formal_qm_mcast
     queued_count = '0;
     flight_count = '0;
     copy_count   = '0;
+    group_sum    = '0;
     for (int c = 0; c < int'(CELLS); c++) begin
+      logic in_queue;
+      logic in_flight;
+      logic in_copy;
+      in_queue     = (state_q[c] == CELL_ASSEMBLING) || (state_q[c] == CELL_QUEUED);
+      in_flight    = (state_q[c] == CELL_SELECTED) || (state_q[c] == CELL_RELEASED)
+          || (state_q[c] == CELL_DISCARDING);
+      in_copy      = (state_q[c] == CELL_COPIED) || (state_q[c] == CELL_COUNTED);
       held_count   = held_count + lub_cnt_t'(state_q[c] != CELL_FREE);
-      queued_count = queued_count + 5'((state_q[c] == CELL_ASSEMBLING) || (state_q[c] == CELL_QUEUED));
-      flight_count = flight_count + 5'((state_q[c] == CELL_SELECTED) || (state_q[c] == CELL_RELEASED)
-          || (state_q[c] == CELL_DISCARDING));
-      copy_count   = copy_count + 5'((state_q[c] == CELL_COPIED) || (state_q[c] == CELL_COUNTED));
+      queued_count = queued_count + 5'(in_queue);
+      flight_count = flight_count + 5'(in_flight);
+      copy_count   = copy_count + 5'(in_copy);
+      // the sum of the three counts, taken cell by cell
+      group_sum    = group_sum + 5'(in_queue) + 5'(in_flight) + 5'(in_copy);
     end
   end
 
@@ -344,6 +357,20 @@ module formal_qm_mcast
       open_cls_q[ev_port_i]     <= ev_cls_i;
     end
     for (int c = 0; c < int'(CELLS); c++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (cell_write && (ev_ptr_i == ADDR_W'(c))) begin
+          copies_read_q[c][p]    <= 1'b0;
+          copies_flushed_q[c][p] <= 1'b0;
+        end else begin
+          if (rel_valid_i && (rel_ptr_i == ADDR_W'(c)) && (state_q[c] == CELL_COPIED)
+              && (rel_port_i == 1'(p))) begin
+            copies_read_q[c][p] <= 1'b1;
+          end
+          if (queued_q[c][p] && !queued_d[c][p] && !reading_d[c][p]) begin
+            copies_flushed_q[c][p] <= 1'b1;
+          end
+        end
+      end
       if (state_q[c] != CELL_COUNTED) begin
         age_q[c] <= '0;
       end else if (age_q[c] != '1) begin
@@ -395,6 +422,7 @@ module formal_qm_mcast
   logic prop_heads;
   logic prop_count;
   logic prop_freed_in_time;
+  logic prop_read_flush_free;
 
   always_comb begin
     prop_free_read = !free_valid[0] || (free_in_range[0]
@@ -403,7 +431,7 @@ module formal_qm_mcast
         && ((state_q[free_cell[1]] == CELL_DISCARDING) || (state_q[free_cell[1]] == CELL_COUNTED)));
     prop_frees_differ = !(&free_valid) || (free_ptr[0] != free_ptr[1]);
     prop_held = (cells_held == held_count);
-    prop_sum = (cells_held == lub_cnt_t'(queued_count) + lub_cnt_t'(flight_count) + lub_cnt_t'(copy_count));
+    prop_sum = (cells_held == lub_cnt_t'(group_sum));
     prop_heads = 1'b1;
     for (int q = 0; q < int'(NQ); q++) begin
       if ((q != int'(design_queue(2'(0)))) && (q != int'(design_queue(2'(1))))
@@ -426,6 +454,11 @@ module formal_qm_mcast
     end
     prop_count = !count_valid || ((32'(u_qm.cnt_ptr) < CELLS) && (state_q[count_cell] == CELL_COPIED)
         && (walking_q[count_cell] != '0));
+    prop_read_flush_free = 1'b0;
+    for (int f = 0; f < 2; f++) begin
+      prop_read_flush_free |= free_valid[f] && (state_q[free_cell[f]] == CELL_COUNTED)
+          && (copies_read_q[free_cell[f]] != '0) && (copies_flushed_q[free_cell[f]] != '0);
+    end
     prop_freed_in_time = 1'b1;
     for (int c = 0; c < int'(CELLS); c++) begin
       prop_freed_in_time &= (32'(age_q[c]) < FREE_BOUND);
@@ -458,6 +491,24 @@ module formal_qm_mcast
       assert (prop_free_read);
       assert (prop_free_walk);
       assert (prop_freed_in_time);
+`endif
+`ifdef CHECK_COVER
+      // a cell freed after both its copies were read, and one freed after a read and a flush
+      cover (free_valid[0] && (state_q[free_cell[0]] == CELL_COUNTED)
+          && (copies_read_q[free_cell[0]] == 2'b11));
+      cover (prop_read_flush_free);
+      cover (prop_sum && (copy_count != '0) && (flight_count != '0) && (queued_count != '0));
+`endif
+`ifdef CHECK_SUM
+      // the frees as the bounded proofs show them
+      assume (prop_free_read);
+      assume (prop_free_walk);
+      assume (prop_frees_differ);
+      assert (prop_held);
+      assert (prop_sum);
+`endif
+`ifdef CHECK_HEADS
+      assert (prop_heads);
 `endif
     end
   end
@@ -498,7 +549,7 @@ module formal_qm_mcast
   assert property (@(posedge clk_i) disable iff (!rst_ni) cells_held == held_count);
   CellsAddUp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cells_held == lub_cnt_t'(queued_count) + lub_cnt_t'(flight_count) + lub_cnt_t'(copy_count));
+    cells_held == lub_cnt_t'(group_sum));
   HeadsOnOneList :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prop_heads);
   CountOfWalkedCopy :
