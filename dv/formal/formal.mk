@@ -1,9 +1,11 @@
 # formal proofs of the allocator, admission and the queue manager, two at a time, longest first
 FORMAL_JOBS ?= 2
-FORMAL_ORDER := qm_mcast/qm_mcast_lists qm_mcast/qm_mcast_last adm/adm_return \
-  adm/adm_budgets qm/qm_walker qm/qm_order qm/qm_ownership qm/qm_heads alloc/alloc_banks4 \
-  alloc/alloc_banks2 qm/qm_cover adm/adm_cover qm/qm_held alloc/alloc_cover qm/qm_release qm/qm_memory \
-  alloc/alloc_start
+FORMAL_ORDER := qm_mcast/qm_mcast_cover qm_mcast/qm_mcast_heads qm_mcast/qm_mcast_lists \
+  qm_mcast/qm_mcast_last adm/adm_return adm/adm_budgets qm/qm_walker qm/qm_order \
+  qm_mcast/qm_mcast_sum qm/qm_holds_lists qm/qm_ownership qm/qm_heads qm/qm_holds_held \
+  qm/qm_holds_order qm/qm_holds_side alloc/alloc_banks4 qm/qm_holds_cover alloc/alloc_banks2 \
+  qm/qm_cover adm/adm_cover qm/qm_holds_release qm/qm_holds_park qm/qm_held alloc/alloc_cover \
+  qm/qm_release qm/qm_memory alloc/alloc_start
 FORMAL_LISTED := $(wildcard $(patsubst %,dv/formal/%.sby,$(FORMAL_ORDER)))
 FORMAL_PROOFS := $(FORMAL_LISTED) $(filter-out $(FORMAL_LISTED),$(sort $(wildcard dv/formal/*/*.sby)))
 

@@ -13,6 +13,10 @@ module formal_qm
     parameter int unsigned POP_RUN = 0,
     parameter int unsigned WALK_GAP = 9,
     parameter int unsigned DISCARD_BOUND = 48,
+    // remap hold 0 for one flow of port 0, which moves between two queues at each commit
+    parameter bit HOLD_EN = 1'b0,
+    parameter int unsigned OLD_QUEUE = 0,
+    parameter int unsigned NEW_QUEUE = 1,
     localparam int unsigned NQ = NUM_OUT * NUM_PRIOS,
     localparam int unsigned LQ_W = $clog2(NQ),
     localparam int unsigned ADDR_W = $clog2(CELLS),
@@ -40,8 +44,14 @@ module formal_qm
     // flush
     input logic              flush_valid_i,
     input logic [  LQ_W-1:0] flush_queue_i,
-    // frames picked for the order check
-    input logic              track_i
+    // frames picked for the order checks
+    input logic              track_i,
+    input logic              flow_track_i,
+    // remap hold: frames of the held flow, commit, release at the fences, end
+    input logic              ev_flow_i,
+    input logic              commit_i,
+    input logic              release_i,
+    input logic              end_i
 );
 
   localparam logic [2:0] CELL_FREE = 3'd0;
@@ -50,6 +60,8 @@ module formal_qm
   localparam logic [2:0] CELL_SELECTED = 3'd3;
   localparam logic [2:0] CELL_RELEASED = 3'd4;
   localparam logic [2:0] CELL_DISCARDING = 3'd5;
+  localparam logic [2:0] CELL_PARKED = 3'd6;
+  localparam logic [FLOW_ID_W-1:0] FLOW_HELD = FLOW_ID_W'(1);
 
   localparam int unsigned GAP_W = $clog2(WALK_GAP + 1);
 
@@ -58,6 +70,7 @@ module formal_qm
   lub_release_t                                      rel;
   lub_frame_t                                        ret_frame;
   lub_hold_t    [  NUM_HOLDS-1:0]                    hold;
+  logic         [  NUM_HOLDS-1:0]                    hold_release;
 
   // responses
   logic         [         NQ-1:0]                    head_valid;
@@ -94,6 +107,8 @@ module formal_qm
   logic         [      CELLS-1:0][       SLOT_W-1:0] slot_d;
   logic         [      CELLS-1:0]                    port_q;
   logic         [      CELLS-1:0]                    port_d;
+  logic         [      CELLS-1:0]                    flow_q;
+  logic         [      CELLS-1:0]                    flow_d;
   logic         [      CELLS-1:0]                    last_q;
   logic         [      CELLS-1:0]                    last_d;
   logic         [      CELLS-1:0]                    returned_q;
@@ -108,6 +123,32 @@ module formal_qm
   logic         [            1:0][       ADDR_W-1:0] open_first_d;
   logic         [            1:0][FRAME_CELLS_W-1:0] open_size_q;
   logic         [            1:0][FRAME_CELLS_W-1:0] open_size_d;
+  logic         [            1:0]                    open_flow_q;
+  lub_epoch_t   [            1:0]                    open_epoch_q;
+
+  // remap hold of the held flow; a frame of the flow goes to the queue of its epoch's parity
+  logic                                              commit;
+  logic                                              fence_release;
+  logic                                              hold_end;
+  lub_epoch_t                                        epoch_q;
+  logic                                              hold_valid_q;
+  logic                                              released_q;
+  logic                                              appended_q;
+  logic                                              drained_q;
+  logic                                              old_end_q;
+  logic                                              drain_fenced_q;
+  logic                                              parked_last_q;
+  logic         [      CELLS-1:0]                    fenced_q;
+  logic         [      CELLS-1:0]                    fenced_d;
+  logic         [       LQ_W-1:0]                    hold_old_queue;
+  logic         [       LQ_W-1:0]                    hold_new_queue;
+  logic                                              ev_flow;
+  lub_epoch_t                                        ev_epoch;
+  logic                                              ev_new;
+  logic                                              append_seen;
+  logic                                              drain_now;
+  logic                                              park_now;
+  logic         [            1:0]                    open_old;
 
   // frames held by the read engine
   logic         [      SLOTS-1:0]                    touched_q;
@@ -150,6 +191,36 @@ module formal_qm
     ret_frame.first      = lub_ptr_t'(sel_first_q[ret_slot_i]);
     ret_frame.desc.cells = sel_cells_q[ret_slot_i];
     hold                 = '0;
+    hold_release         = '0;
+    if (HOLD_EN) begin
+      ev.hdr.epoch      = ev_epoch;
+      ev.hdr.flow_valid = 1'b1;
+      ev.hdr.flow_id    = ev_flow ? FLOW_HELD : '0;
+      ev.res.flow_hit   = 1'b1;
+      hold[0].valid     = hold_valid_q;
+      hold[0].key       = flow_key(lub_port_t'(0), FLOW_HELD);
+      hold[0].epoch     = epoch_q;
+      hold[0].new_queue = lub_queue_t'(QUEUE_BASE) + lub_queue_t'(hold_new_queue);
+      hold_release[0]   = fence_release;
+    end
+  end
+
+  // the held flow, its epochs and its hold
+  always_comb begin
+    commit         = HOLD_EN && commit_i;
+    fence_release  = HOLD_EN && release_i;
+    hold_end       = HOLD_EN && end_i;
+    hold_new_queue = epoch_q[0] ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE);
+    hold_old_queue = epoch_q[0] ? LQ_W'(OLD_QUEUE) : LQ_W'(NEW_QUEUE);
+    ev_flow        = HOLD_EN && !ev_port_i && (ev_first_i ? ev_flow_i : open_flow_q[0]);
+    ev_epoch       = ev_first_i ? epoch_q : open_epoch_q[ev_port_i];
+    ev_new         = !epoch_before(ev_epoch, epoch_q);
+    append_seen    = HOLD_EN && u_qm.release_hold && (u_qm.release_idx == '0);
+    for (int p = 0; p < 2; p++) begin
+      open_old[p] = open_q[p] && epoch_before(open_epoch_q[p], epoch_q);
+    end
+    drain_now = hold_valid_q && !drained_q && (open_old == '0) && !old_end_q;
+    park_now  = frame_end && ev_flow && ev_new && hold_valid_q && !appended_q && !append_seen;
   end
 
   lub_qm #(
@@ -184,7 +255,7 @@ module formal_qm
       .flush_ready_o   (flush_ready),
       .walker_idle_o   (walker_idle),
       .hold_i          (hold),
-      .hold_release_i  ('0),
+      .hold_release_i  (hold_release),
       .hold_parked_o   (hold_parked),
       .done_valid_o    (done_valid),
       .done_port_o     (done_port),
@@ -239,6 +310,7 @@ module formal_qm
     queue_d      = queue_q;
     slot_d       = slot_q;
     port_d       = port_q;
+    flow_d       = flow_q;
     last_d       = last_q;
     returned_d   = returned_q;
     open_d       = open_q;
@@ -288,6 +360,7 @@ module formal_qm
     if (cell_write) begin
       state_d[ev_ptr_i]      = CELL_ASSEMBLING;
       port_d[ev_ptr_i]       = ev_port_i;
+      flow_d[ev_ptr_i]       = ev_flow;
       last_d[ev_ptr_i]       = ev_last_i;
       returned_d[ev_ptr_i]   = 1'b0;
       frame_d[ev_ptr_i]      = ev_first_i ? ev_ptr_i : open_first_q[ev_port_i];
@@ -301,9 +374,12 @@ module formal_qm
       end
     end
     for (int c = 0; c < int'(CELLS); c++) begin
+      if (append_seen && (state_q[c] == CELL_PARKED)) begin
+        state_d[c] = CELL_QUEUED;
+      end
       if ((state_d[c] == CELL_ASSEMBLING) && (port_d[c] == ev_port_i)) begin
         if (frame_end) begin
-          state_d[c] = CELL_QUEUED;
+          state_d[c] = park_now ? CELL_PARKED : CELL_QUEUED;
           queue_d[c] = ev_queue_i;
         end
         if (ev_valid_i && ev_abort_i) begin
@@ -313,6 +389,62 @@ module formal_qm
     end
     if (ev_valid_i && ev_abort_i) begin
       open_d[ev_port_i] = 1'b0;
+    end
+  end
+
+  // cells of frames in the old queue at the drain point, until they leave it
+  always_comb begin
+    for (int c = 0; c < int'(CELLS); c++) begin
+      fenced_d[c] = fenced_q[c];
+      if (drain_now) begin
+        fenced_d[c] = (state_q[c] == CELL_QUEUED) && (queue_q[c] == hold_old_queue);
+      end
+      fenced_d[c] &= (state_d[c] == CELL_QUEUED);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q        <= '0;
+      hold_valid_q   <= 1'b0;
+      released_q     <= 1'b0;
+      appended_q     <= 1'b0;
+      drained_q      <= 1'b0;
+      old_end_q      <= 1'b0;
+      fenced_q       <= '0;
+      drain_fenced_q <= 1'b0;
+      parked_last_q  <= 1'b0;
+    end else begin
+      old_end_q <= ev_valid_i && (ev_last_i || ev_abort_i) && !ev_new;
+      parked_last_q <= park_now;
+      fenced_q <= fenced_d;
+      if (drain_now) begin
+        drained_q      <= 1'b1;
+        drain_fenced_q <= (fenced_d != '0);
+      end
+      if (fence_release) begin
+        released_q <= 1'b1;
+      end
+      if (append_seen) begin
+        appended_q <= 1'b1;
+      end
+      if (hold_end) begin
+        hold_valid_q <= 1'b0;
+      end
+      if (commit) begin
+        epoch_q      <= epoch_q + 1'b1;
+        hold_valid_q <= 1'b1;
+        released_q   <= 1'b0;
+        appended_q   <= 1'b0;
+        drained_q    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cell_write && ev_first_i) begin
+      open_flow_q[ev_port_i]  <= ev_flow;
+      open_epoch_q[ev_port_i] <= ev_epoch;
     end
   end
 
@@ -335,6 +467,7 @@ module formal_qm
     queue_q      <= queue_d;
     slot_q       <= slot_d;
     port_q       <= port_d;
+    flow_q       <= flow_d;
     last_q       <= last_d;
     open_first_q <= open_first_d;
     open_size_q  <= open_size_d;
@@ -366,20 +499,64 @@ module formal_qm
     end else if (track_a_q && !a_queued) begin
       track_a_q <= 1'b0;
       track_b_q <= 1'b0;
-    end else if (frame_end && track_i && !track_a_q) begin
+    end else if (frame_end && track_i && !track_a_q && !park_now) begin
       track_a_q <= 1'b1;
-    end else if (frame_end && track_i && !track_b_q && (ev_queue_i == track_queue_q)) begin
+    end else if (frame_end && track_i && track_a_q && !track_b_q
+        && (ev_queue_i == track_queue_q)) begin
       track_b_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (frame_end && track_i && !track_a_q) begin
+    if (frame_end && track_i && !track_a_q && !park_now) begin
       track_a_first_q <= end_first;
       track_queue_q   <= ev_queue_i;
     end
     if (frame_end && track_i && track_a_q && !track_b_q) begin
       track_b_first_q <= end_first;
+    end
+  end
+
+  // two frames of the held flow, in arrival order
+  logic              flow_a_q;
+  logic              flow_b_q;
+  logic [ADDR_W-1:0] flow_a_first_q;
+  logic [ADDR_W-1:0] flow_b_first_q;
+  logic [  LQ_W-1:0] flow_b_queue_q;
+  logic              flow_a_waiting;
+  logic              flow_b_waiting;
+  logic              flow_b_at_head;
+
+  assign flow_a_waiting = ((state_q[flow_a_first_q] == CELL_QUEUED)
+      || (state_q[flow_a_first_q] == CELL_PARKED)) && (frame_q[flow_a_first_q] == flow_a_first_q);
+  assign flow_b_waiting = ((state_q[flow_b_first_q] == CELL_QUEUED)
+      || (state_q[flow_b_first_q] == CELL_PARKED)) && (frame_q[flow_b_first_q] == flow_b_first_q);
+  assign flow_b_at_head = flow_b_q && flow_b_waiting && head_valid[flow_b_queue_q]
+      && (head[flow_b_queue_q].first == lub_ptr_t'(flow_b_first_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flow_a_q <= 1'b0;
+      flow_b_q <= 1'b0;
+    end else if (flow_a_q && !flow_a_waiting) begin
+      flow_a_q <= 1'b0;
+      flow_b_q <= 1'b0;
+    end else if (flow_b_q && !flow_b_waiting) begin
+      flow_b_q <= 1'b0;
+    end else if (frame_end && ev_flow && flow_track_i && !flow_a_q) begin
+      flow_a_q <= 1'b1;
+    end else if (frame_end && ev_flow && flow_track_i && !flow_b_q) begin
+      flow_b_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (frame_end && ev_flow && flow_track_i && !flow_a_q) begin
+      flow_a_first_q <= end_first;
+    end
+    if (frame_end && ev_flow && flow_track_i && flow_a_q && !flow_b_q) begin
+      flow_b_first_q <= end_first;
+      flow_b_queue_q <= ev_queue_i;
     end
   end
 
@@ -435,6 +612,7 @@ module formal_qm
   logic env_rel;
   logic env_ret;
   logic env_flush;
+  logic env_hold;
 
   assign env_port = !(cell_write && (ev_first_i == open_q[ev_port_i]));
   assign env_write = !cell_write || ((state_q[ev_ptr_i] == CELL_FREE) && (32'(ev_queue_i) < QUEUES));
@@ -445,6 +623,11 @@ module formal_qm
       && !(rel_valid_i && rel_selected && (rel_slot == ret_slot_i)) && (32'(returns_out) < RETURNS));
   assign env_flush = (!flush_valid_i || (32'(flush_queue_i) < QUEUES))
       && (!flush_wait_q || (flush_valid_i && (flush_queue_i == flush_wait_queue_q)));
+  assign env_hold = (!commit || !hold_valid_q)
+      && (!fence_release || (hold_valid_q && drained_q && !released_q && (fenced_q == '0)))
+      && (!hold_end || (hold_valid_q && appended_q && !hold_parked[0]))
+      && (!(frame_end && ev_flow)
+      || (ev_queue_i == (ev_epoch[0] ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE))));
 
   // properties
   logic prop_free_released;
@@ -456,6 +639,17 @@ module formal_qm
   logic prop_walk_gap;
   logic prop_link_write;
   logic prop_frame_read;
+  logic prop_side;
+  logic prop_side_count;
+  logic prop_open;
+  logic prop_flow_order;
+  logic prop_park;
+  logic prop_append;
+  logic prop_hold_state;
+  lub_cnt_t parked_frames;
+  lub_ptr_t side_head;
+  lub_ptr_t side_tail;
+  lub_cnt_t side_frames;
 
   always_comb begin
     prop_free_released = !free_valid[0]
@@ -478,6 +672,48 @@ module formal_qm
     prop_walk_gap = (32'(gap_q) < WALK_GAP);
     prop_link_write = (2'(u_qm.queue_link_wr) + 2'(u_qm.walk_link_wr) + 2'(u_qm.park_link_wr)) <= 2'd1;
     prop_frame_read = !(u_qm.queue_rd && u_qm.walk_rd);
+    side_head = u_qm.u_holds.side_head_q[0];
+    side_tail = u_qm.u_holds.side_tail_q[0];
+    side_frames = u_qm.u_holds.side_frames_q[0];
+    parked_frames = '0;
+    for (int c = 0; c < int'(CELLS); c++) begin
+      parked_frames += lub_cnt_t'((state_q[c] == CELL_PARKED) && (frame_q[c] == ADDR_W'(c)));
+    end
+    prop_side_count = !HOLD_EN || (parked_frames == side_frames
+        + lub_cnt_t'(u_qm.u_holds.park_frame && (u_qm.u_holds.park_idx == '0)));
+    prop_side = prop_side_count && (!HOLD_EN || (side_frames == '0)
+        || ((32'(side_head) < CELLS) && (32'(side_tail) < CELLS)
+        && (state_q[side_head[ADDR_W-1:0]] == CELL_PARKED)
+        && (frame_q[side_head[ADDR_W-1:0]] == side_head[ADDR_W-1:0])
+        && (state_q[side_tail[ADDR_W-1:0]] == CELL_PARKED)
+        && (frame_q[side_tail[ADDR_W-1:0]] == side_tail[ADDR_W-1:0])));
+    prop_open = 1'b1;
+    for (int p = 0; p < 2; p++) begin
+      if (open_q[p]) begin
+        prop_open &= (state_q[open_first_q[p]] == CELL_ASSEMBLING)
+            && (port_q[open_first_q[p]] == 1'(p))
+            && (frame_q[open_first_q[p]] == open_first_q[p]);
+      end
+    end
+    for (int c = 0; c < int'(CELLS); c++) begin
+      if (state_q[c] == CELL_ASSEMBLING) begin
+        prop_open &= open_q[port_q[c]] && (frame_q[c] == open_first_q[port_q[c]]);
+      end
+    end
+    prop_flow_order = !(flow_a_q && flow_a_waiting && flow_b_at_head);
+    // no frame of the held flow left in the old queue at an append
+    prop_append = 1'b1;
+    for (int c = 0; c < int'(CELLS); c++) begin
+      prop_append &= !(HOLD_EN && append_seen && (side_frames != '0) && flow_q[c]
+          && (state_q[c] == CELL_QUEUED) && (queue_q[c] == hold_old_queue));
+    end
+    prop_park = !HOLD_EN || ((u_qm.u_holds.park_q == parked_last_q)
+        && (!u_qm.u_holds.park_q || (u_qm.u_holds.park_idx_q == '0)));
+    prop_hold_state = !HOLD_EN || ((!hold_valid_q || (u_qm.u_holds.released_q[0] == appended_q))
+        && (!appended_q || released_q) && (u_qm.u_holds.pending_q[NUM_HOLDS-1:1] == '0)
+        && (!u_qm.u_holds.pending_q[0] || (hold_valid_q && released_q && !appended_q))
+        && (!u_qm.u_holds.append_q || u_qm.u_holds.pending_q[u_qm.u_holds.append_idx_q])
+        && !(u_qm.u_holds.park_q && u_qm.u_holds.append_q));
   end
 
 `ifdef FORMAL
@@ -496,6 +732,7 @@ module formal_qm
       assume (env_rel);
       assume (env_ret);
       assume (env_flush);
+      assume (env_hold);
 `ifdef CHECK_RELEASE
       assert (prop_free_released);
 `endif
@@ -522,6 +759,32 @@ module formal_qm
 `ifdef CHECK_MEMORY
       assert (prop_link_write);
       assert (prop_frame_read);
+`endif
+`ifdef CHECK_SIDE
+      assert (prop_side);
+`endif
+`ifdef CHECK_FLOW
+      assert (prop_append);
+      assert (prop_flow_order);
+`endif
+`ifdef CHECK_SIDE_COUNT
+      assume (prop_free_released);
+      assume (prop_free_discarded);
+      assert (prop_open);
+      assert (prop_park);
+      assert (prop_hold_state);
+      assert (prop_side_count);
+`endif
+`ifdef CHECK_PARK
+      assert (prop_park);
+      assert (prop_hold_state);
+`endif
+`ifdef CHECK_HOLD_COVER
+      cover (append_seen && (side_frames > 1));
+      cover (fence_release && drain_fenced_q);
+      cover (flow_a_q && flow_b_q && (state_q[flow_a_first_q] == CELL_QUEUED)
+          && (state_q[flow_b_first_q] == CELL_PARKED));
+      cover (flow_b_at_head && (flow_b_queue_q == hold_new_queue) && appended_q && drain_fenced_q);
 `endif
 `ifdef CHECK_COVER
       cover (free_valid[0]);
@@ -598,6 +861,20 @@ module formal_qm
       ) |-> ##[1:DISCARD_BOUND] !discarding[c]);
     end
   end
+
+  EnvHold :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) env_hold);
+
+  SideListIsParked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prop_side);
+  ParkOfHeldFlow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prop_park);
+  HoldReleaseState :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prop_hold_state);
+  AppendAfterOldFrames :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prop_append);
+  FlowOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prop_flow_order);
 
   OneLinkWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -1,6 +1,7 @@
 module tb_formal_qm #(
     parameter int unsigned CYCLES  = 20000,
-    parameter int unsigned POP_RUN = 0
+    parameter int unsigned POP_RUN = 0,
+    parameter bit          HOLD_EN = 1'b0
 );
   import lub_pkg::*;
 
@@ -11,7 +12,11 @@ module tb_formal_qm #(
   localparam int unsigned LQ_W = 3;
   localparam int unsigned ADDR_W = 4;
   localparam logic [2:0] CELL_FREE = 3'd0;
+  localparam logic [2:0] CELL_QUEUED = 3'd2;
   localparam logic [2:0] CELL_SELECTED = 3'd3;
+  localparam logic [2:0] CELL_PARKED = 3'd6;
+  localparam int unsigned OLD_QUEUE = 0;
+  localparam int unsigned NEW_QUEUE = 1;
 
   logic              clk = 1'b0;
   logic              rst_n = 1'b0;
@@ -33,6 +38,11 @@ module tb_formal_qm #(
   logic              flush_valid = 1'b0;
   logic [  LQ_W-1:0] flush_queue = '0;
   logic              track = 1'b0;
+  logic              flow_track = 1'b0;
+  logic              ev_flow = 1'b0;
+  logic              commit = 1'b0;
+  logic              release_hold = 1'b0;
+  logic              end_hold = 1'b0;
 
   always #1 clk = !clk;
 
@@ -41,7 +51,8 @@ module tb_formal_qm #(
       .QUEUES (QUEUES),
       .SLOTS  (SLOTS),
       .RETURNS(RETURNS),
-      .POP_RUN(POP_RUN)
+      .POP_RUN(POP_RUN),
+      .HOLD_EN(HOLD_EN)
   ) u_harness (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -62,7 +73,12 @@ module tb_formal_qm #(
       .chain_rd_ptr_i  (chain_rd_ptr),
       .flush_valid_i   (flush_valid),
       .flush_queue_i   (flush_queue),
-      .track_i         (track)
+      .track_i         (track),
+      .flow_track_i    (flow_track),
+      .ev_flow_i       (ev_flow),
+      .commit_i        (commit),
+      .release_i       (release_hold),
+      .end_i           (end_hold)
   );
 
   // what the run went through
@@ -75,6 +91,9 @@ module tb_formal_qm #(
   int unsigned released;
   int unsigned ordered;
   int unsigned full_cycles;
+  int unsigned commits;
+  int unsigned appends;
+  int unsigned held_pairs;
 
   function automatic int pick_cell(logic [2:0] state);
     int count;
@@ -112,6 +131,12 @@ module tb_formal_qm #(
     ev_first = !u_harness.open_q[ev_port];
     ev_last  = 1'b0;
     ev_queue = LQ_W'($urandom_range(QUEUES - 1));
+    ev_flow  = $urandom_range(99) < 50;
+    // a frame of the held flow goes to the queue of its epoch
+    if (HOLD_EN && (ev_first ? (ev_flow && !ev_port) : u_harness.open_flow_q[ev_port])) begin
+      ev_queue = (ev_first ? u_harness.epoch_q[0] : u_harness.open_epoch_q[ev_port][0])
+          ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE);
+    end
     if ($urandom_range(99) < load) begin
       pick = pick_cell(CELL_FREE);
       if ($urandom_range(99) < 4) begin
@@ -157,6 +182,18 @@ module tb_formal_qm #(
     chain_rd_valid = 1'($urandom_range(1));
     chain_rd_ptr = ADDR_W'($urandom_range(CELLS - 1));
     track = $urandom_range(99) < 30;
+    flow_track = $urandom_range(99) < 30;
+
+    commit = 1'b0;
+    release_hold = 1'b0;
+    end_hold = 1'b0;
+    if (HOLD_EN) begin
+      commit = !u_harness.hold_valid_q && ($urandom_range(99) < 2);
+      release_hold = u_harness.hold_valid_q && u_harness.drained_q && !u_harness.released_q
+          && (u_harness.fenced_q == '0) && ($urandom_range(99) < 20);
+      end_hold = u_harness.hold_valid_q && u_harness.appended_q && !u_harness.hold_parked[0]
+          && ($urandom_range(99) < 30);
+    end
   endtask
 
   // counts of the cycle just driven
@@ -171,6 +208,11 @@ module tb_formal_qm #(
     released += int'(u_harness.free_valid[0]);
     ordered += int'(u_harness.track_a_q && u_harness.track_b_q && !u_harness.a_queued);
     full_cycles += int'(u_harness.held_count == CELLS);
+    commits += int'(commit);
+    appends += int'(u_harness.append_seen && (u_harness.side_frames != '0));
+    held_pairs += int'(u_harness.flow_a_q && u_harness.flow_b_q
+        && (u_harness.state_q[u_harness.flow_a_first_q] == CELL_QUEUED)
+        && (u_harness.state_q[u_harness.flow_b_first_q] == CELL_PARKED));
   endfunction
 
   initial begin
@@ -184,6 +226,9 @@ module tb_formal_qm #(
     released = 0;
     ordered = 0;
     full_cycles = 0;
+    commits = 0;
+    appends = 0;
+    held_pairs = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -198,13 +243,20 @@ module tb_formal_qm #(
     rel_valid = 1'b0;
     ret_valid = 1'b0;
     flush_valid = 1'b0;
+    commit = 1'b0;
+    release_hold = 1'b0;
+    end_hold = 1'b0;
     repeat (20) @(negedge clk);
     $display("formal_qm: %0d frames, %0d aborts, %0d pops, %0d returns, %0d flushes", frames,
              aborts, pops, returns, flushes);
     $display("formal_qm: %0d cells walked, %0d released, %0d ordered pairs, %0d full cycles",
              walked, released, ordered, full_cycles);
+    if (HOLD_EN) begin
+      $display("formal_qm: %0d commits, %0d side lists appended, %0d held pairs", commits, appends,
+               held_pairs);
+    end
     if (frames == 0 || aborts == 0 || pops == 0 || returns == 0 || flushes == 0 || ordered == 0
-        || full_cycles == 0) begin
+        || full_cycles == 0 || (HOLD_EN && (commits == 0 || appends == 0 || held_pairs == 0))) begin
       $error("the run missed a case it is meant to cover");
     end else begin
       $display("TEST PASSED");
