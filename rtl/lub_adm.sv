@@ -4,71 +4,101 @@ module lub_adm
   import lub_pkg::*;
 #(
     parameter bit MCAST_EN = 1'b1,
+    parameter int unsigned RU_PORTS = NUM_RU,
+    parameter int unsigned DU_PORTS = NUM_DU,
+    parameter int unsigned PRIOS = NUM_PRIOS,
+    parameter int unsigned GROUPS = NUM_RGROUPS,
+    parameter int unsigned CELLS = NUM_CELLS,
+    localparam int unsigned PORTS = RU_PORTS + DU_PORTS,
+    localparam int unsigned QUEUES = PORTS * PRIOS,
+    localparam int unsigned PORT_PRIOS = PORTS * PRIOS,
+    localparam int unsigned COUNT_W = $clog2(CELLS) + 1,
     localparam int unsigned NUM_REL = 2 * NUM_DIRS
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // classified cells, one stream per direction
-    input  logic           [   NUM_DIRS-1:0]                in_valid_i,
-    input  lub_cell_t      [   NUM_DIRS-1:0]                in_cell_i,
-    input  lub_cls_res_t   [   NUM_DIRS-1:0]                in_res_i,
-    output logic           [   NUM_DIRS-1:0]                in_ready_o,
+    input  logic           [  NUM_DIRS-1:0]              in_valid_i,
+    input  lub_cell_t      [  NUM_DIRS-1:0]              in_cell_i,
+    input  lub_cls_res_t   [  NUM_DIRS-1:0]              in_res_i,
+    output logic           [  NUM_DIRS-1:0]              in_ready_o,
     // allocation
-    input  logic           [   NUM_DIRS-1:0]                alloc_valid_i,
-    input  lub_ptr_t       [   NUM_DIRS-1:0]                alloc_ptr_i,
-    output logic           [   NUM_DIRS-1:0]                alloc_take_o,
+    input  logic           [  NUM_DIRS-1:0]              alloc_valid_i,
+    input  lub_ptr_t       [  NUM_DIRS-1:0]              alloc_ptr_i,
+    output logic           [  NUM_DIRS-1:0]              alloc_take_o,
     // buffer write
-    output logic           [   NUM_DIRS-1:0]                wr_valid_o,
-    output lub_ptr_t       [   NUM_DIRS-1:0]                wr_ptr_o,
-    output logic           [   NUM_DIRS-1:0][   CELL_W-1:0] wr_data_o,
-    input  logic           [   NUM_DIRS-1:0]                wr_ready_i,
+    output logic           [  NUM_DIRS-1:0]              wr_valid_o,
+    output lub_ptr_t       [  NUM_DIRS-1:0]              wr_ptr_o,
+    output logic           [  NUM_DIRS-1:0][ CELL_W-1:0] wr_data_o,
+    input  logic           [  NUM_DIRS-1:0]              wr_ready_i,
     // cell events to the queue managers
-    output logic           [   NUM_DIRS-1:0]                ev_valid_o,
-    output lub_cell_ev_t   [   NUM_DIRS-1:0]                ev_o,
+    output logic           [  NUM_DIRS-1:0]              ev_valid_o,
+    output lub_cell_ev_t   [  NUM_DIRS-1:0]              ev_o,
     // charge release, read engine and walker of each direction
-    input  logic           [    NUM_REL-1:0]                rel_valid_i,
-    input  lub_charge_t    [    NUM_REL-1:0]                rel_charge_i,
+    input  logic           [   NUM_REL-1:0]              rel_valid_i,
+    input  lub_charge_t    [   NUM_REL-1:0]              rel_charge_i,
     // configuration
-    input  logic           [  NUM_PRIOS-1:0]                lossless_i,
+    input  logic           [     PRIOS-1:0]              lossless_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // admission reads only the alpha of each queue
-    input  lub_queue_cfg_t [ NUM_QUEUES-1:0]                queue_cfg_i,
+    input  lub_queue_cfg_t [    QUEUES-1:0]              queue_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lub_pp_cfg_t    [     NUM_PP-1:0]                pp_cfg_i,
-    input  logic                                            epoch_bank_i,
-    input  logic           [            1:0][NUM_PORTS-1:0] port_enable_i,
-    input  logic           [ NUM_QUEUES-1:0]                queue_enable_i,
-    input  lub_mc_groups_t [            1:0]                mc_groups_i,
+    input  lub_pp_cfg_t    [PORT_PRIOS-1:0]              pp_cfg_i,
+    input  logic                                         epoch_bank_i,
+    input  logic           [           1:0][  PORTS-1:0] port_enable_i,
+    input  logic           [    QUEUES-1:0]              queue_enable_i,
+    input  lub_mc_groups_t [           1:0]              mc_groups_i,
     // copy budgets, and copy descriptors freed by the downlink queue manager
-    input  lub_copy_cfg_t  [     NUM_RU-1:0]                copy_cfg_i,
-    input  logic           [     NUM_RU-1:0]                copy_rel_valid_i,
-    input  lub_copy_t      [     NUM_RU-1:0]                copy_rel_i,
+    input  lub_copy_cfg_t  [    NUM_RU-1:0]              copy_cfg_i,
+    input  logic           [    NUM_RU-1:0]              copy_rel_valid_i,
+    input  lub_copy_t      [    NUM_RU-1:0]              copy_rel_i,
     // partition
-    input  lub_partition_t                                  part_target_i,
-    input  logic                                            part_load_i,
-    output logic                                            part_pending_o,
-    output logic           [ NUM_QUEUES-1:0]                queue_min_pending_o,
-    output logic           [NUM_RGROUPS-1:0]                resv_pending_o,
+    input  lub_partition_t                               part_target_i,
+    input  logic                                         part_load_i,
+    output logic                                         part_pending_o,
+    output logic           [    QUEUES-1:0]              queue_min_pending_o,
+    output logic           [    GROUPS-1:0]              resv_pending_o,
     // flow control and status
-    output logic           [  NUM_PORTS-1:0][NUM_PRIOS-1:0] xoff_o,
-    output lub_cnt_t       [ NUM_QUEUES-1:0]                queue_cells_o,
-    output lub_cnt_t       [  NUM_POOLS-1:0]                pool_used_o,
-    output lub_cnt_t                                        headroom_used_o,
-    output lub_cnt_t       [     NUM_PP-1:0]                pp_cells_o,
-    output lub_cnt_t       [     NUM_PP-1:0]                pp_headroom_o,
-    output lub_cnt_t                                        charged_cells_o,
-    output lub_cnt_t                                        mc_cells_o,
-    output lub_copies_t                                     copy_status_o,
-    output logic                                            lossless_drop_o
+    output logic           [     PORTS-1:0][  PRIOS-1:0] xoff_o,
+    output logic           [    QUEUES-1:0][COUNT_W-1:0] queue_cells_o,
+    output logic           [ NUM_POOLS-1:0][COUNT_W-1:0] pool_used_o,
+    output logic           [   COUNT_W-1:0]              headroom_used_o,
+    output logic           [PORT_PRIOS-1:0][COUNT_W-1:0] pp_cells_o,
+    output logic           [PORT_PRIOS-1:0][COUNT_W-1:0] pp_headroom_o,
+    output logic           [   COUNT_W-1:0]              charged_cells_o,
+    output logic           [   COUNT_W-1:0]              mc_cells_o,
+    output lub_copies_t                                  copy_status_o,
+    output logic                                         lossless_drop_o
 );
 
-  localparam int unsigned FREE_W = CNT_W + 2;
+  localparam int unsigned FREE_W = COUNT_W + 2;
   localparam int unsigned UL_PP_BASE = 0;
-  localparam int unsigned DL_PP_BASE = NUM_RU * NUM_PRIOS;
-  localparam int unsigned UL_PP = NUM_RU * NUM_PRIOS;
-  localparam int unsigned DL_PP = NUM_DU * NUM_PRIOS;
-  localparam int unsigned UL_QUEUE_BASE = NUM_DL_QUEUES;
+  localparam int unsigned DL_PP_BASE = RU_PORTS * PRIOS;
+  localparam int unsigned UL_PP = RU_PORTS * PRIOS;
+  localparam int unsigned DL_PP = DU_PORTS * PRIOS;
+  localparam int unsigned UL_QUEUE_BASE = RU_PORTS * PRIOS;
   localparam int unsigned DL_QUEUE_BASE = 0;
+  localparam int unsigned UL_QUEUES = DU_PORTS * PRIOS;
+  localparam int unsigned DL_QUEUES = RU_PORTS * PRIOS;
+  localparam int unsigned PORT_BITS = $clog2(PORTS);
+  localparam int unsigned PRIO_BITS = $clog2(PRIOS);
+  localparam int unsigned QUEUE_BITS = $clog2(QUEUES);
+  localparam int unsigned GROUP_BITS = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned PP_BITS = PORT_BITS + PRIO_BITS;
+
+  // the copy budgets and the multicast groups keep the package's ports and classes
+  if (MCAST_EN && ((RU_PORTS != NUM_RU) || (DU_PORTS != NUM_DU) || (PRIOS != NUM_PRIOS)))
+  begin : g_bad_mcast
+    $error("multicast needs the package's ports and classes");
+  end
+  if ((PRIOS < 2) || (PRIOS > NUM_PRIOS) || ((1 << PRIO_BITS) != PRIOS)) begin : g_bad_prios
+    $error("PRIOS must be a power of two from 2 to NUM_PRIOS");
+  end
+  if ((PORTS > NUM_PORTS) || (GROUPS > NUM_RGROUPS) || (CELLS > NUM_CELLS)) begin : g_bad_sizes
+    $error("ports, groups and cells must not exceed the package's");
+  end
+
+  typedef logic [COUNT_W-1:0] count_t;
 
   // releases, registered before they reach the counters
   logic [NUM_REL-1:0] rel_valid_q;
@@ -85,32 +115,32 @@ module lub_adm
   end
 
   // budgets
-  lub_cnt_t [NUM_QUEUES-1:0] qmin_used;
-  lub_cnt_t [NUM_RGROUPS-1:0] resv_used;
-  lub_cnt_t [NUM_POOLS-1:0] pool_shared;
-  lub_cnt_t [NUM_PP-1:0] pp_cells;
-  lub_cnt_t [NUM_PP-1:0] pp_headroom;
-  lub_cnt_t [NUM_QUEUES-1:0] qmin_base;
-  lub_cnt_t [NUM_QUEUES-1:0] shared_base;
-  lub_cnt_t [NUM_RGROUPS-1:0] resv_base;
-  lub_cnt_t [NUM_PP-1:0] hr_base;
-  lub_cnt_t [NUM_QUEUES-1:0] qmin_target;
-  lub_cnt_t [NUM_QUEUES-1:0] qmin_carve;
-  logic [NUM_QUEUES-1:0] qmin_ready;
-  logic [NUM_QUEUES-1:0][POOL_W-1:0] queue_pool;
-  logic [NUM_QUEUES-1:0][POOL_W-1:0] qmin_pool;
-  lub_cnt_t [NUM_RGROUPS-1:0] resv_target;
-  lub_cnt_t [NUM_RGROUPS-1:0] resv_carve;
-  logic [NUM_RGROUPS-1:0] resv_ready;
-  logic [NUM_RGROUPS-1:0][POOL_W-1:0] resv_pool;
-  lub_cnt_t [NUM_PP-1:0] hr_target;
-  lub_cnt_t [NUM_PP-1:0] hr_carve;
+  count_t [QUEUES-1:0] qmin_used;
+  count_t [GROUPS-1:0] resv_used;
+  count_t [NUM_POOLS-1:0] pool_shared;
+  count_t [PORT_PRIOS-1:0] pp_cells;
+  count_t [PORT_PRIOS-1:0] pp_headroom;
+  count_t [QUEUES-1:0] qmin_base;
+  count_t [QUEUES-1:0] shared_base;
+  count_t [GROUPS-1:0] resv_base;
+  count_t [PORT_PRIOS-1:0] hr_base;
+  count_t [QUEUES-1:0] qmin_target;
+  count_t [QUEUES-1:0] qmin_carve;
+  logic [QUEUES-1:0] qmin_ready;
+  logic [QUEUES-1:0][POOL_W-1:0] queue_pool;
+  logic [QUEUES-1:0][POOL_W-1:0] qmin_pool;
+  count_t [GROUPS-1:0] resv_target;
+  count_t [GROUPS-1:0] resv_carve;
+  logic [GROUPS-1:0] resv_ready;
+  logic [GROUPS-1:0][POOL_W-1:0] resv_pool;
+  count_t [PORT_PRIOS-1:0] hr_target;
+  count_t [PORT_PRIOS-1:0] hr_carve;
   logic [NUM_POOLS-1:0][FREE_W-1:0] pool_free;
-  lub_cnt_t [NUM_POOLS-1:0] carve_sum;
-  logic [NUM_QUEUES-1:0][ALPHA_W-1:0] alpha;
+  count_t [NUM_POOLS-1:0] carve_sum;
+  logic [QUEUES-1:0][ALPHA_W-1:0] alpha;
 
   always_comb begin
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
       alpha[q] = queue_cfg_i[q].alpha;
     end
   end
@@ -135,11 +165,16 @@ module lub_adm
 
   // copy budgets of the downlink
   lub_copy_room_t copy_room;
-  lub_copy_ev_t copy_ev;
+  lub_copy_ev_t   copy_ev;
 
   lub_adm_pipe #(
       .DIR     (DIR_UL),
-      .MCAST_EN(MCAST_EN)
+      .MCAST_EN(MCAST_EN),
+      .RU_PORTS(RU_PORTS),
+      .DU_PORTS(DU_PORTS),
+      .PRIOS   (PRIOS),
+      .GROUPS  (GROUPS),
+      .CELLS   (CELLS)
   ) u_pipe_ul (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -157,16 +192,16 @@ module lub_adm
       .ev_valid_o     (ev_valid_o[DIR_UL]),
       .ev_o           (ev_o[DIR_UL]),
       .lossless_i     (lossless_i),
-      .alpha_i        (alpha[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .alpha_i        (alpha[UL_QUEUE_BASE+:UL_QUEUES]),
       .port_enable_i  (port_enable_i),
-      .queue_enable_i (queue_enable_i[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .queue_enable_i (queue_enable_i[UL_QUEUE_BASE+:UL_QUEUES]),
       .mc_groups_i    (mc_groups_i),
-      .queue_pool_i   (queue_pool[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
-      .qmin_used_i    (qmin_base[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
-      .qmin_target_i  (qmin_target[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
-      .qmin_carve_i   (qmin_carve[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
-      .qmin_ready_i   (qmin_ready[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
-      .shared_used_i  (shared_base[UL_QUEUE_BASE+:NUM_UL_QUEUES]),
+      .queue_pool_i   (queue_pool[UL_QUEUE_BASE+:UL_QUEUES]),
+      .qmin_used_i    (qmin_base[UL_QUEUE_BASE+:UL_QUEUES]),
+      .qmin_target_i  (qmin_target[UL_QUEUE_BASE+:UL_QUEUES]),
+      .qmin_carve_i   (qmin_carve[UL_QUEUE_BASE+:UL_QUEUES]),
+      .qmin_ready_i   (qmin_ready[UL_QUEUE_BASE+:UL_QUEUES]),
+      .shared_used_i  (shared_base[UL_QUEUE_BASE+:UL_QUEUES]),
       .resv_used_i    (resv_base),
       .resv_target_i  (resv_target),
       .resv_carve_i   (resv_carve),
@@ -191,7 +226,12 @@ module lub_adm
 
   lub_adm_pipe #(
       .DIR     (DIR_DL),
-      .MCAST_EN(MCAST_EN)
+      .MCAST_EN(MCAST_EN),
+      .RU_PORTS(RU_PORTS),
+      .DU_PORTS(DU_PORTS),
+      .PRIOS   (PRIOS),
+      .GROUPS  (GROUPS),
+      .CELLS   (CELLS)
   ) u_pipe_dl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -209,16 +249,16 @@ module lub_adm
       .ev_valid_o     (ev_valid_o[DIR_DL]),
       .ev_o           (ev_o[DIR_DL]),
       .lossless_i     (lossless_i),
-      .alpha_i        (alpha[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .alpha_i        (alpha[DL_QUEUE_BASE+:DL_QUEUES]),
       .port_enable_i  (port_enable_i),
-      .queue_enable_i (queue_enable_i[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .queue_enable_i (queue_enable_i[DL_QUEUE_BASE+:DL_QUEUES]),
       .mc_groups_i    (mc_groups_i),
-      .queue_pool_i   (queue_pool[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
-      .qmin_used_i    (qmin_base[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
-      .qmin_target_i  (qmin_target[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
-      .qmin_carve_i   (qmin_carve[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
-      .qmin_ready_i   (qmin_ready[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
-      .shared_used_i  (shared_base[DL_QUEUE_BASE+:NUM_DL_QUEUES]),
+      .queue_pool_i   (queue_pool[DL_QUEUE_BASE+:DL_QUEUES]),
+      .qmin_used_i    (qmin_base[DL_QUEUE_BASE+:DL_QUEUES]),
+      .qmin_target_i  (qmin_target[DL_QUEUE_BASE+:DL_QUEUES]),
+      .qmin_carve_i   (qmin_carve[DL_QUEUE_BASE+:DL_QUEUES]),
+      .qmin_ready_i   (qmin_ready[DL_QUEUE_BASE+:DL_QUEUES]),
+      .shared_used_i  (shared_base[DL_QUEUE_BASE+:DL_QUEUES]),
       .resv_used_i    (resv_base),
       .resv_target_i  (resv_target),
       .resv_carve_i   (resv_carve),
@@ -245,19 +285,19 @@ module lub_adm
   logic [NUM_DIRS-1:0] inc_headroom;
   logic [NUM_DIRS-1:0] inc_lossless;
   logic [NUM_DIRS-1:0] inc_written_q;
-  logic [NUM_DIRS-1:0][QUEUE_W-1:0] inc_queue;
-  logic [NUM_DIRS-1:0][RGROUP_W-1:0] inc_group;
+  logic [NUM_DIRS-1:0][QUEUE_BITS-1:0] inc_queue;
+  logic [NUM_DIRS-1:0][GROUP_BITS-1:0] inc_group;
   logic [NUM_DIRS-1:0][POOL_W-1:0] inc_pool;
-  logic [NUM_DIRS-1:0][PP_W-1:0] inc_pp;
+  logic [NUM_DIRS-1:0][PP_BITS-1:0] inc_pp;
   logic [NUM_REL-1:0] dec_qmin;
   logic [NUM_REL-1:0] dec_shared;
   logic [NUM_REL-1:0] dec_resv;
   logic [NUM_REL-1:0] dec_headroom;
   logic [NUM_REL-1:0] dec_lossless;
-  logic [NUM_REL-1:0][QUEUE_W-1:0] dec_queue;
-  logic [NUM_REL-1:0][RGROUP_W-1:0] dec_group;
+  logic [NUM_REL-1:0][QUEUE_BITS-1:0] dec_queue;
+  logic [NUM_REL-1:0][GROUP_BITS-1:0] dec_group;
   logic [NUM_REL-1:0][POOL_W-1:0] dec_pool;
-  logic [NUM_REL-1:0][PP_W-1:0] dec_pp;
+  logic [NUM_REL-1:0][PP_BITS-1:0] dec_pp;
 
   always_comb begin
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
@@ -266,10 +306,10 @@ module lub_adm
       inc_resv[d] = chg_valid_q[d] && (chg_q[d].budget == BUDGET_RESV);
       inc_headroom[d] = chg_valid_q[d] && (chg_q[d].budget == BUDGET_HEADROOM);
       inc_lossless[d] = chg_valid_q[d] && chg_q[d].acct.lossless;
-      inc_queue[d] = chg_q[d].acct.queue;
-      inc_group[d] = chg_q[d].acct.rgroup;
+      inc_queue[d] = QUEUE_BITS'(chg_q[d].acct.queue);
+      inc_group[d] = GROUP_BITS'(chg_q[d].acct.rgroup);
       inc_pool[d] = chg_q[d].acct.pool;
-      inc_pp[d] = {chg_q[d].acct.in_port, chg_q[d].acct.cls};
+      inc_pp[d] = {chg_q[d].acct.in_port[PORT_BITS-1:0], chg_q[d].acct.cls[PRIO_BITS-1:0]};
     end
     for (int r = 0; r < int'(NUM_REL); r++) begin
       dec_qmin[r] = rel_valid_q[r] && (rel_q[r].budget == BUDGET_QMIN);
@@ -277,15 +317,16 @@ module lub_adm
       dec_resv[r] = rel_valid_q[r] && (rel_q[r].budget == BUDGET_RESV);
       dec_headroom[r] = rel_valid_q[r] && (rel_q[r].budget == BUDGET_HEADROOM);
       dec_lossless[r] = rel_valid_q[r] && rel_q[r].acct.lossless;
-      dec_queue[r] = rel_q[r].acct.queue;
-      dec_group[r] = rel_q[r].acct.rgroup;
+      dec_queue[r] = QUEUE_BITS'(rel_q[r].acct.queue);
+      dec_group[r] = GROUP_BITS'(rel_q[r].acct.rgroup);
       dec_pool[r] = rel_q[r].acct.pool;
-      dec_pp[r] = {rel_q[r].acct.in_port, rel_q[r].acct.cls};
+      dec_pp[r] = {rel_q[r].acct.in_port[PORT_BITS-1:0], rel_q[r].acct.cls[PRIO_BITS-1:0]};
     end
   end
 
   lub_adm_count #(
-      .N(NUM_QUEUES)
+      .N    (QUEUES),
+      .CELLS(CELLS)
   ) u_qmin (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -298,7 +339,8 @@ module lub_adm
   );
 
   lub_adm_count #(
-      .N(NUM_QUEUES)
+      .N    (QUEUES),
+      .CELLS(CELLS)
   ) u_shared (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -331,7 +373,8 @@ module lub_adm
   end
 
   lub_adm_count #(
-      .N(NUM_QUEUES)
+      .N    (QUEUES),
+      .CELLS(CELLS)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -346,7 +389,8 @@ module lub_adm
   );
 
   lub_adm_count #(
-      .N(1)
+      .N    (1),
+      .CELLS(CELLS)
   ) u_mcast (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -361,7 +405,8 @@ module lub_adm
   );
 
   lub_adm_count #(
-      .N(NUM_RGROUPS)
+      .N    (GROUPS),
+      .CELLS(CELLS)
   ) u_resv (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -374,7 +419,8 @@ module lub_adm
   );
 
   lub_adm_count #(
-      .N(NUM_POOLS)
+      .N    (NUM_POOLS),
+      .CELLS(CELLS)
   ) u_pool (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -389,7 +435,8 @@ module lub_adm
   );
 
   lub_adm_count #(
-      .N(NUM_PP)
+      .N    (PORT_PRIOS),
+      .CELLS(CELLS)
   ) u_pp (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -404,7 +451,8 @@ module lub_adm
   );
 
   lub_adm_count #(
-      .N(NUM_PP)
+      .N    (PORT_PRIOS),
+      .CELLS(CELLS)
   ) u_pp_headroom (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -417,7 +465,8 @@ module lub_adm
   );
 
   lub_adm_count #(
-      .N(1)
+      .N    (1),
+      .CELLS(CELLS)
   ) u_headroom (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -444,7 +493,8 @@ module lub_adm
   end
 
   lub_adm_count #(
-      .N(1)
+      .N    (1),
+      .CELLS(CELLS)
   ) u_charged (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -463,8 +513,8 @@ module lub_adm
   logic [NUM_DIRS-1:0] inc_qmin_q;
   logic [NUM_DIRS-1:0] inc_resv_q;
   logic [NUM_DIRS-1:0] inc_shared_q;
-  logic [NUM_DIRS-1:0][QUEUE_W-1:0] inc_queue_q;
-  logic [NUM_DIRS-1:0][RGROUP_W-1:0] inc_group_q;
+  logic [NUM_DIRS-1:0][QUEUE_BITS-1:0] inc_queue_q;
+  logic [NUM_DIRS-1:0][GROUP_BITS-1:0] inc_group_q;
   logic [NUM_DIRS-1:0][POOL_W-1:0] inc_pool_q;
   logic [NUM_DIRS-1:0] used_inc;
   logic [NUM_DIRS-1:0][POOL_W-1:0] used_inc_pool;
@@ -500,7 +550,7 @@ module lub_adm
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
       used_inc[d] = inc_qmin_q[d] || inc_resv_q[d] || inc_shared_q[d];
       if (inc_qmin_q[d]) begin
-        used_inc_pool[d] = (32'(inc_queue_q[d]) < NUM_QUEUES) ? qmin_pool[inc_queue_q[d]] : '0;
+        used_inc_pool[d] = (32'(inc_queue_q[d]) < QUEUES) ? qmin_pool[inc_queue_q[d]] : '0;
       end else if (inc_resv_q[d]) begin
         used_inc_pool[d] = resv_pool[inc_group_q[d]];
       end else begin
@@ -510,7 +560,7 @@ module lub_adm
     for (int r = 0; r < int'(NUM_REL); r++) begin
       used_dec_d[r] = dec_qmin[r] || dec_resv[r] || dec_shared[r];
       if (dec_qmin[r]) begin
-        used_dec_pool_d[r] = (32'(dec_queue[r]) < NUM_QUEUES) ? qmin_pool[dec_queue[r]] : '0;
+        used_dec_pool_d[r] = (32'(dec_queue[r]) < QUEUES) ? qmin_pool[dec_queue[r]] : '0;
       end else if (dec_resv[r]) begin
         used_dec_pool_d[r] = resv_pool[dec_group[r]];
       end else begin
@@ -520,7 +570,8 @@ module lub_adm
   end
 
   lub_adm_count #(
-      .N(NUM_POOLS)
+      .N    (NUM_POOLS),
+      .CELLS(CELLS)
   ) u_pool_used (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -535,7 +586,12 @@ module lub_adm
   );
 
   // partition
-  lub_adm_carve u_carve (
+  lub_adm_carve #(
+      .QUEUES    (QUEUES),
+      .PORT_PRIOS(PORT_PRIOS),
+      .GROUPS    (GROUPS),
+      .CELLS     (CELLS)
+  ) u_carve (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .part_target_i      (part_target_i),
@@ -563,13 +619,17 @@ module lub_adm
   );
 
   // a port disabled by the current epoch stops asking for pause at once
-  logic [NUM_PORTS-1:0] port_on;
+  logic [PORTS-1:0] port_on;
 
   assign port_on = port_enable_i[epoch_bank_i];
 
-  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] cell_xoff;
+  logic [PORTS-1:0][PRIOS-1:0] cell_xoff;
 
-  lub_adm_xoff u_xoff (
+  lub_adm_xoff #(
+      .PORTS(PORTS),
+      .PRIOS(PRIOS),
+      .CELLS(CELLS)
+  ) u_xoff (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pp_cells_i   (pp_cells),
@@ -581,7 +641,7 @@ module lub_adm
   );
 
   // copy budgets and the copy state of the DU port-priorities
-  logic [NUM_DU-1:0][NUM_PRIOS-1:0] copy_xoff;
+  logic [DU_PORTS-1:0][PRIOS-1:0] copy_xoff;
 
   if (MCAST_EN) begin : g_copies
     lub_adm_copies u_copies (
@@ -589,7 +649,7 @@ module lub_adm
         .rst_ni     (rst_ni),
         .copy_cfg_i (copy_cfg_i),
         .pp_cfg_i   (pp_cfg_i[DL_PP_BASE+:DL_PP]),
-        .port_on_i  (port_on[NUM_RU+:NUM_DU]),
+        .port_on_i  (port_on[RU_PORTS+:DU_PORTS]),
         .copy_i     (copy_ev),
         .rel_valid_i(copy_rel_valid_i),
         .rel_i      (copy_rel_i),
@@ -610,8 +670,8 @@ module lub_adm
 
   always_comb begin
     xoff_o = cell_xoff;
-    for (int d = 0; d < int'(NUM_DU); d++) begin
-      xoff_o[NUM_RU+d] = cell_xoff[NUM_RU+d] | copy_xoff[d];
+    for (int d = 0; d < int'(DU_PORTS); d++) begin
+      xoff_o[RU_PORTS+d] = cell_xoff[RU_PORTS+d] | copy_xoff[d];
     end
   end
 
@@ -642,8 +702,8 @@ module lub_adm
   // releases return recorded charges
   for (genvar r = 0; r < NUM_REL; r++) begin : g_rel_check
     `LUB_ASSERT(ReleaseHasBudget, rel_valid_i[r] |-> rel_charge_i[r].budget != BUDGET_NONE)
-    `LUB_ASSERT(ReleaseQueueExists, rel_valid_i[r] |-> 32'(rel_charge_i[r].acct.queue) < NUM_QUEUES)
-    `LUB_ASSERT(ReleasePortExists, rel_valid_i[r] |-> 32'(rel_charge_i[r].acct.in_port) < NUM_PORTS)
+    `LUB_ASSERT(ReleaseQueueExists, rel_valid_i[r] |-> 32'(rel_charge_i[r].acct.queue) < QUEUES)
+    `LUB_ASSERT(ReleasePortExists, rel_valid_i[r] |-> 32'(rel_charge_i[r].acct.in_port) < PORTS)
   end
 
 `ifndef SYNTHESIS
@@ -660,17 +720,17 @@ module lub_adm
       reserved_total += 32'(carve_sum[k]);
       budget_total += 32'(pool_shared[k]);
     end
-    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
       budget_total += 32'(resv_used[g]);
     end
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
       budget_total += 32'(qmin_used[q]);
       queue_total += 32'(queue_cells_o[q]);
     end
   end
 
   // lossless occupancy stays within the reservations and the port-priority's headroom
-  for (genvar p = 0; p < NUM_PP; p++) begin : g_pp_check
+  for (genvar p = 0; p < PORT_PRIOS; p++) begin : g_pp_check
     `LUB_ASSERT(LosslessWithinReservation, 32'(pp_cells[p]) <= reserved_total + 32'(hr_carve[p]))
     `LUB_ASSERT(HeadroomIsLossless, pp_headroom[p] <= pp_cells[p])
   end
@@ -682,10 +742,10 @@ module lub_adm
     for (int k = 0; k < int'(NUM_POOLS); k++) begin
       pool_recount[k] = 32'(pool_shared[k]);
     end
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
       pool_recount[qmin_pool[q]] += 32'(qmin_used[q]);
     end
-    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
       pool_recount[resv_pool[g]] += 32'(resv_used[g]);
     end
   end

@@ -3,7 +3,12 @@
 module lub_adm_carve
   import lub_pkg::*;
 #(
-    localparam int unsigned FREE_W = CNT_W + 2
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    parameter int unsigned PORT_PRIOS = NUM_PP,
+    parameter int unsigned GROUPS = NUM_RGROUPS,
+    parameter int unsigned CELLS = NUM_CELLS,
+    localparam int unsigned COUNT_W = $clog2(CELLS) + 1,
+    localparam int unsigned FREE_W = COUNT_W + 2
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -11,31 +16,72 @@ module lub_adm_carve
     input  lub_partition_t                               part_target_i,
     input  logic                                         part_load_i,
     // occupancy of every carved budget
-    input  lub_cnt_t       [ NUM_QUEUES-1:0]             qmin_used_i,
-    input  lub_cnt_t       [NUM_RGROUPS-1:0]             resv_used_i,
-    input  lub_cnt_t       [     NUM_PP-1:0]             hr_used_i,
-    input  lub_cnt_t       [  NUM_POOLS-1:0]             shared_used_i,
+    input  logic           [    QUEUES-1:0][COUNT_W-1:0] qmin_used_i,
+    input  logic           [    GROUPS-1:0][COUNT_W-1:0] resv_used_i,
+    input  logic           [PORT_PRIOS-1:0][COUNT_W-1:0] hr_used_i,
+    input  logic           [ NUM_POOLS-1:0][COUNT_W-1:0] shared_used_i,
     // budgets for admission
-    output lub_cnt_t       [ NUM_QUEUES-1:0]             qmin_target_o,
-    output lub_cnt_t       [ NUM_QUEUES-1:0]             qmin_carve_o,
-    output logic           [ NUM_QUEUES-1:0]             qmin_ready_o,
-    output logic           [ NUM_QUEUES-1:0][POOL_W-1:0] queue_pool_o,
-    output logic           [ NUM_QUEUES-1:0][POOL_W-1:0] qmin_carve_pool_o,
-    output lub_cnt_t       [NUM_RGROUPS-1:0]             resv_target_o,
-    output lub_cnt_t       [NUM_RGROUPS-1:0]             resv_carve_o,
-    output logic           [NUM_RGROUPS-1:0]             resv_ready_o,
-    output logic           [NUM_RGROUPS-1:0][POOL_W-1:0] resv_carve_pool_o,
-    output lub_cnt_t       [     NUM_PP-1:0]             hr_target_o,
-    output lub_cnt_t       [     NUM_PP-1:0]             hr_carve_o,
-    output logic           [  NUM_POOLS-1:0][FREE_W-1:0] pool_free_o,
-    output lub_cnt_t       [  NUM_POOLS-1:0]             carve_sum_o,
+    output logic           [    QUEUES-1:0][COUNT_W-1:0] qmin_target_o,
+    output logic           [    QUEUES-1:0][COUNT_W-1:0] qmin_carve_o,
+    output logic           [    QUEUES-1:0]              qmin_ready_o,
+    output logic           [    QUEUES-1:0][ POOL_W-1:0] queue_pool_o,
+    output logic           [    QUEUES-1:0][ POOL_W-1:0] qmin_carve_pool_o,
+    output logic           [    GROUPS-1:0][COUNT_W-1:0] resv_target_o,
+    output logic           [    GROUPS-1:0][COUNT_W-1:0] resv_carve_o,
+    output logic           [    GROUPS-1:0]              resv_ready_o,
+    output logic           [    GROUPS-1:0][ POOL_W-1:0] resv_carve_pool_o,
+    output logic           [PORT_PRIOS-1:0][COUNT_W-1:0] hr_target_o,
+    output logic           [PORT_PRIOS-1:0][COUNT_W-1:0] hr_carve_o,
+    output logic           [ NUM_POOLS-1:0][ FREE_W-1:0] pool_free_o,
+    output logic           [ NUM_POOLS-1:0][COUNT_W-1:0] carve_sum_o,
     // carve status
     output logic                                         part_pending_o,
-    output logic           [ NUM_QUEUES-1:0]             queue_min_pending_o,
-    output logic           [NUM_RGROUPS-1:0]             resv_pending_o
+    output logic           [    QUEUES-1:0]              queue_min_pending_o,
+    output logic           [    GROUPS-1:0]              resv_pending_o
 );
 
-  localparam lub_partition_t PART_RESET = partition_reset();
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // partition in the unit's sizes
+  typedef struct packed {
+    count_t [QUEUES-1:0] queue_min;
+    logic [QUEUES-1:0][POOL_W-1:0] queue_pool;
+    count_t [GROUPS-1:0] resv;
+    logic [GROUPS-1:0][POOL_W-1:0] resv_pool;
+    count_t [PORT_PRIOS-1:0] headroom;
+    count_t [NUM_POOLS-1:0] pool_size;
+    count_t headroom_region;
+  } part_t;
+
+  function automatic part_t narrow(lub_partition_t full);
+    part_t part;
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      part.queue_min[q]  = COUNT_W'(full.queue_min[q]);
+      part.queue_pool[q] = full.queue_pool[q];
+    end
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      part.resv[g]      = COUNT_W'(full.resv[g]);
+      part.resv_pool[g] = full.resv_pool[g];
+    end
+    for (int p = 0; p < int'(PORT_PRIOS); p++) begin
+      part.headroom[p] = COUNT_W'(full.headroom[p]);
+    end
+    for (int k = 0; k < int'(NUM_POOLS); k++) begin
+      part.pool_size[k] = COUNT_W'(full.pool_size[k]);
+    end
+    part.headroom_region = COUNT_W'(full.headroom_region);
+    return part;
+  endfunction
+
+  // the whole buffer is pool 0 shared space after reset
+  function automatic part_t part_reset();
+    part_t part;
+    part = narrow(partition_reset());
+    part.pool_size[0] = COUNT_W'(CELLS);
+    return part;
+  endfunction
+
+  localparam part_t PART_RESET = part_reset();
   localparam int unsigned ITEM_W = 7;
 
   // both directions may charge shared space in each of the two cycles of a step
@@ -49,66 +95,70 @@ module lub_adm_carve
     CARVE_REGION
   } carve_phase_e;
 
-  function automatic lub_cnt_t [NUM_POOLS-1:0] carve_sum_reset();
-    lub_cnt_t [NUM_POOLS-1:0] sum;
+  function automatic count_t [NUM_POOLS-1:0] carve_sum_reset();
+    count_t [NUM_POOLS-1:0] sum;
     sum = '0;
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
       sum[PART_RESET.queue_pool[q]] += PART_RESET.queue_min[q];
     end
-    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
       sum[PART_RESET.resv_pool[g]] += PART_RESET.resv[g];
     end
     return sum;
   endfunction
 
-  function automatic lub_cnt_t headroom_sum_reset();
-    lub_cnt_t sum;
+  function automatic count_t headroom_sum_reset();
+    count_t sum;
     sum = '0;
-    for (int p = 0; p < int'(NUM_PP); p++) begin
+    for (int p = 0; p < int'(PORT_PRIOS); p++) begin
       sum += PART_RESET.headroom[p];
     end
     return sum;
   endfunction
 
-  function automatic lub_cnt_t unassigned_reset();
+  function automatic count_t unassigned_reset();
     int unsigned used;
     used = 32'(PART_RESET.headroom_region);
     for (int k = 0; k < int'(NUM_POOLS); k++) begin
       used += 32'(PART_RESET.pool_size[k]);
     end
-    return CNT_W'(NUM_CELLS - used);
+    return COUNT_W'(CELLS - used);
   endfunction
 
-  function automatic lub_cnt_t min_cnt(lub_cnt_t a, lub_cnt_t b);
+  function automatic count_t min_cnt(count_t a, count_t b);
     return (a < b) ? a : b;
   endfunction
 
-  localparam lub_cnt_t [NUM_POOLS-1:0] CARVE_SUM_RESET = carve_sum_reset();
-  localparam lub_cnt_t HEADROOM_SUM_RESET = headroom_sum_reset();
-  localparam lub_cnt_t UNASSIGNED_RESET = unassigned_reset();
+  localparam count_t [NUM_POOLS-1:0] CARVE_SUM_RESET = carve_sum_reset();
+  localparam count_t HEADROOM_SUM_RESET = headroom_sum_reset();
+  localparam count_t UNASSIGNED_RESET = unassigned_reset();
+
+  part_t target;
+
+  assign target = narrow(part_target_i);
 
   // targets and carves
-  lub_cnt_t [NUM_QUEUES-1:0] qmin_target_q;
-  lub_cnt_t [NUM_QUEUES-1:0] qmin_carve_q;
-  logic [NUM_QUEUES-1:0][POOL_W-1:0] qpool_target_q;
-  logic [NUM_QUEUES-1:0][POOL_W-1:0] qpool_carve_q;
-  lub_cnt_t [NUM_RGROUPS-1:0] resv_target_q;
-  lub_cnt_t [NUM_RGROUPS-1:0] resv_carve_q;
-  logic [NUM_RGROUPS-1:0][POOL_W-1:0] rpool_target_q;
-  logic [NUM_RGROUPS-1:0][POOL_W-1:0] rpool_carve_q;
-  lub_cnt_t [NUM_PP-1:0] hr_target_q;
-  lub_cnt_t [NUM_PP-1:0] hr_carve_q;
-  lub_cnt_t [NUM_POOLS-1:0] pool_target_q;
-  lub_cnt_t [NUM_POOLS-1:0] pool_carve_q;
-  lub_cnt_t [NUM_POOLS-1:0] pool_eff_q;
-  lub_cnt_t region_target_q;
-  lub_cnt_t region_carve_q;
-  lub_cnt_t region_eff_q;
+  count_t [QUEUES-1:0] qmin_target_q;
+  count_t [QUEUES-1:0] qmin_carve_q;
+  logic [QUEUES-1:0][POOL_W-1:0] qpool_target_q;
+  logic [QUEUES-1:0][POOL_W-1:0] qpool_carve_q;
+  count_t [GROUPS-1:0] resv_target_q;
+  count_t [GROUPS-1:0] resv_carve_q;
+  logic [GROUPS-1:0][POOL_W-1:0] rpool_target_q;
+  logic [GROUPS-1:0][POOL_W-1:0] rpool_carve_q;
+  count_t [PORT_PRIOS-1:0] hr_target_q;
+  count_t [PORT_PRIOS-1:0] hr_carve_q;
+  count_t [NUM_POOLS-1:0] pool_target_q;
+  count_t [NUM_POOLS-1:0] pool_carve_q;
+  count_t [NUM_POOLS-1:0] pool_eff_q;
+  count_t region_target_q;
+  count_t region_carve_q;
+  count_t region_eff_q;
 
   // running sums of the carves
-  lub_cnt_t [NUM_POOLS-1:0] carve_sum_q;
-  lub_cnt_t hr_sum_q;
-  lub_cnt_t unassigned_q;
+  count_t [NUM_POOLS-1:0] carve_sum_q;
+  count_t hr_sum_q;
+  count_t unassigned_q;
 
   // walk over the items, two cycles per item
   carve_phase_e phase_q;
@@ -119,22 +169,22 @@ module lub_adm_carve
   logic step_valid_q;
   logic step_switch_q;
   logic [POOL_W-1:0] step_pool_q;
-  lub_cnt_t step_target_q;
-  lub_cnt_t step_carve_q;
-  lub_cnt_t step_room_q;
-  logic signed [CNT_W:0] step_gap_q;
-  logic signed [CNT_W:0] step_excess_q;
+  count_t step_target_q;
+  count_t step_carve_q;
+  count_t step_room_q;
+  logic signed [COUNT_W:0] step_gap_q;
+  logic signed [COUNT_W:0] step_excess_q;
 
   // shared space of each pool
   logic [NUM_POOLS-1:0][FREE_W-1:0] pool_free;
-  lub_cnt_t [NUM_POOLS-1:0] pool_room;
-  lub_cnt_t region_room;
+  count_t [NUM_POOLS-1:0] pool_room;
+  count_t region_room;
 
   always_comb begin
     for (int k = 0; k < int'(NUM_POOLS); k++) begin
       pool_free[k] = FREE_W'(pool_eff_q[k]) - FREE_W'(carve_sum_q[k]) - FREE_W'(shared_used_i[k]);
       pool_room[k] = ($signed(pool_free[k]) > $signed(FREE_W'(GROW_MARGIN))) ?
-          CNT_W'(pool_free[k] - FREE_W'(GROW_MARGIN)) : '0;
+          COUNT_W'(pool_free[k] - FREE_W'(GROW_MARGIN)) : '0;
     end
     region_room = (region_eff_q > hr_sum_q) ? region_eff_q - hr_sum_q : '0;
   end
@@ -142,25 +192,25 @@ module lub_adm_carve
   // item under the walk
   logic [RGROUP_W-1:0] group_idx;
   logic [POOL_W-1:0] pool_idx;
-  lub_cnt_t item_target;
-  lub_cnt_t item_carve;
-  lub_cnt_t item_used;
-  lub_cnt_t item_room;
+  count_t item_target;
+  count_t item_carve;
+  count_t item_used;
+  count_t item_room;
   logic [POOL_W-1:0] item_pool;
   logic item_moving;
 
   assign group_idx = item_q[RGROUP_W-1:0];
   assign pool_idx  = item_q[POOL_W-1:0];
 
-  // the walk index reaches past the 80-entry arrays, so their reads are guarded
+  // the walk index reaches past the queue and port-priority arrays, so their reads are guarded
   logic [POOL_W-1:0] queue_pool_target;
   logic [POOL_W-1:0] queue_pool_carve;
-  lub_cnt_t queue_target;
-  lub_cnt_t queue_carve;
-  lub_cnt_t queue_used;
-  lub_cnt_t pp_target;
-  lub_cnt_t pp_carve;
-  lub_cnt_t pp_used;
+  count_t queue_target;
+  count_t queue_carve;
+  count_t queue_used;
+  count_t pp_target;
+  count_t pp_carve;
+  count_t pp_used;
 
   always_comb begin
     queue_pool_target = '0;
@@ -168,7 +218,7 @@ module lub_adm_carve
     queue_target = '0;
     queue_carve = '0;
     queue_used = '0;
-    if (32'(item_q) < NUM_QUEUES) begin
+    if (32'(item_q) < QUEUES) begin
       queue_pool_target = qpool_target_q[QUEUE_W'(item_q)];
       queue_pool_carve = qpool_carve_q[QUEUE_W'(item_q)];
       queue_target = qmin_target_q[QUEUE_W'(item_q)];
@@ -178,7 +228,7 @@ module lub_adm_carve
     pp_target = '0;
     pp_carve  = '0;
     pp_used   = '0;
-    if (32'(item_q) < NUM_PP) begin
+    if (32'(item_q) < PORT_PRIOS) begin
       pp_target = hr_target_q[PP_W'(item_q)];
       pp_carve  = hr_carve_q[PP_W'(item_q)];
       pp_used   = hr_used_i[PP_W'(item_q)];
@@ -241,15 +291,15 @@ module lub_adm_carve
     phase_next = CARVE_QUEUE;
     unique case (phase_q)
       CARVE_QUEUE: begin
-        phase_last = ITEM_W'(NUM_QUEUES - 1);
+        phase_last = ITEM_W'(QUEUES - 1);
         phase_next = CARVE_GROUP;
       end
       CARVE_GROUP: begin
-        phase_last = ITEM_W'(NUM_RGROUPS - 1);
+        phase_last = ITEM_W'(GROUPS - 1);
         phase_next = CARVE_HEADROOM;
       end
       CARVE_HEADROOM: begin
-        phase_last = ITEM_W'(NUM_PP - 1);
+        phase_last = ITEM_W'(PORT_PRIOS - 1);
         phase_next = CARVE_POOL;
       end
       CARVE_POOL: begin
@@ -305,20 +355,20 @@ module lub_adm_carve
   end
 
   // second cycle: move the carve, cancelled by a load in either cycle
-  logic apply;
-  lub_cnt_t delta;
-  lub_cnt_t carve_new;
+  logic   apply;
+  count_t delta;
+  count_t carve_new;
 
   assign apply = apply_q && step_valid_q && !part_load_i;
 
   always_comb begin
     if (step_gap_q < 0) begin
       // shrink to the target, or to the cells still charged if more
-      delta = CNT_W'((step_gap_q > step_excess_q) ? step_gap_q : step_excess_q);
+      delta = COUNT_W'((step_gap_q > step_excess_q) ? step_gap_q : step_excess_q);
     end else if (step_gap_q > $signed({1'b0, step_room_q})) begin
       delta = step_room_q;
     end else begin
-      delta = CNT_W'(step_gap_q);
+      delta = COUNT_W'(step_gap_q);
     end
 
     // a shrink is a negative delta in two's complement
@@ -348,27 +398,27 @@ module lub_adm_carve
       hr_sum_q        <= HEADROOM_SUM_RESET;
       unassigned_q    <= UNASSIGNED_RESET;
     end else if (part_load_i) begin
-      qmin_target_q   <= part_target_i.queue_min;
-      qpool_target_q  <= part_target_i.queue_pool;
-      resv_target_q   <= part_target_i.resv;
-      rpool_target_q  <= part_target_i.resv_pool;
-      hr_target_q     <= part_target_i.headroom;
-      pool_target_q   <= part_target_i.pool_size;
-      region_target_q <= part_target_i.headroom_region;
-      region_eff_q    <= min_cnt(part_target_i.headroom_region, region_carve_q);
+      qmin_target_q   <= target.queue_min;
+      qpool_target_q  <= target.queue_pool;
+      resv_target_q   <= target.resv;
+      rpool_target_q  <= target.resv_pool;
+      hr_target_q     <= target.headroom;
+      pool_target_q   <= target.pool_size;
+      region_target_q <= target.headroom_region;
+      region_eff_q    <= min_cnt(target.headroom_region, region_carve_q);
       for (int k = 0; k < int'(NUM_POOLS); k++) begin
-        pool_eff_q[k] <= min_cnt(part_target_i.pool_size[k], pool_carve_q[k]);
+        pool_eff_q[k] <= min_cnt(target.pool_size[k], pool_carve_q[k]);
       end
 
       // nothing carved, so the item moves to its new pool at once
-      for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+      for (int q = 0; q < int'(QUEUES); q++) begin
         if (qmin_carve_q[q] == '0) begin
-          qpool_carve_q[q] <= part_target_i.queue_pool[q];
+          qpool_carve_q[q] <= target.queue_pool[q];
         end
       end
-      for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+      for (int g = 0; g < int'(GROUPS); g++) begin
         if (resv_carve_q[g] == '0) begin
-          rpool_carve_q[g] <= part_target_i.resv_pool[g];
+          rpool_carve_q[g] <= target.resv_pool[g];
         end
       end
     end else if (apply) begin
@@ -407,19 +457,19 @@ module lub_adm_carve
   end
 
   // pending changes
-  logic [NUM_PP-1:0] hr_pending;
-  logic [NUM_POOLS-1:0] pool_pending;
+  logic [PORT_PRIOS-1:0] hr_pending;
+  logic [ NUM_POOLS-1:0] pool_pending;
 
   always_comb begin
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
       queue_min_pending_o[q] = (qmin_carve_q[q] != qmin_target_q[q]) ||
           (qpool_carve_q[q] != qpool_target_q[q]);
     end
-    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
       resv_pending_o[g] = (resv_carve_q[g] != resv_target_q[g]) ||
           (rpool_carve_q[g] != rpool_target_q[g]);
     end
-    for (int p = 0; p < int'(NUM_PP); p++) begin
+    for (int p = 0; p < int'(PORT_PRIOS); p++) begin
       hr_pending[p] = hr_carve_q[p] != hr_target_q[p];
     end
     for (int k = 0; k < int'(NUM_POOLS); k++) begin
@@ -432,10 +482,10 @@ module lub_adm_carve
 
   // outputs
   always_comb begin
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
       qmin_ready_o[q] = qpool_carve_q[q] == qpool_target_q[q];
     end
-    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
       resv_ready_o[g] = rpool_carve_q[g] == rpool_target_q[g];
     end
   end
@@ -453,21 +503,21 @@ module lub_adm_carve
   assign carve_sum_o = carve_sum_q;
 
   // invariants of the carves, which change pool only with nothing charged
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue_check
     `LUB_ASSERT(MinimumWithinCarve, qmin_used_i[q] <= qmin_carve_q[q])
     `LUB_ASSERT(
         MinimumMovesEmpty,
         !$stable(qpool_carve_q[q]) |-> (qmin_used_i[q] == '0) && ($past(qmin_used_i[q]) == '0))
   end
 
-  for (genvar g = 0; g < NUM_RGROUPS; g++) begin : g_group_check
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_check
     `LUB_ASSERT(ReservationWithinCarve, resv_used_i[g] <= resv_carve_q[g])
     `LUB_ASSERT(
         ReservationMovesEmpty,
         !$stable(rpool_carve_q[g]) |-> (resv_used_i[g] == '0) && ($past(resv_used_i[g]) == '0))
   end
 
-  for (genvar p = 0; p < NUM_PP; p++) begin : g_headroom_check
+  for (genvar p = 0; p < PORT_PRIOS; p++) begin : g_headroom_check
     `LUB_ASSERT(HeadroomWithinCarve, hr_used_i[p] <= hr_carve_q[p])
   end
 
@@ -490,14 +540,14 @@ module lub_adm_carve
     for (int k = 0; k < int'(NUM_POOLS); k++) begin
       carve_recount[k] = 0;
     end
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
       carve_recount[qpool_carve_q[q]] += 32'(qmin_carve_q[q]);
     end
-    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
       carve_recount[rpool_carve_q[g]] += 32'(resv_carve_q[g]);
     end
     hr_recount = 0;
-    for (int p = 0; p < int'(NUM_PP); p++) begin
+    for (int p = 0; p < int'(PORT_PRIOS); p++) begin
       hr_recount += 32'(hr_carve_q[p]);
     end
     buffer_recount = 32'(region_carve_q) + 32'(unassigned_q);
@@ -511,7 +561,7 @@ module lub_adm_carve
   end
 
   `LUB_ASSERT(HeadroomSumExact, hr_recount == 32'(hr_sum_q))
-  `LUB_ASSERT(BufferExact, buffer_recount == NUM_CELLS)
+  `LUB_ASSERT(BufferExact, buffer_recount == CELLS)
 `endif
 
 endmodule

@@ -5,78 +5,87 @@ module lub_adm_pipe
 #(
     parameter int unsigned DIR = DIR_UL,
     parameter bit MCAST_EN = 1'b1,
-    localparam int unsigned PORT_BASE = (DIR == DIR_UL) ? 0 : NUM_RU,
-    localparam int unsigned NUM_IN = (DIR == DIR_UL) ? NUM_RU : NUM_DU,
-    localparam int unsigned IN_W = $clog2(NUM_IN),
-    localparam int unsigned QUEUE_BASE = (DIR == DIR_UL) ? NUM_DL_QUEUES : 0,
-    localparam int unsigned NQ = (DIR == DIR_UL) ? NUM_UL_QUEUES : NUM_DL_QUEUES,
+    parameter int unsigned RU_PORTS = NUM_RU,
+    parameter int unsigned DU_PORTS = NUM_DU,
+    parameter int unsigned PRIOS = NUM_PRIOS,
+    parameter int unsigned GROUPS = NUM_RGROUPS,
+    parameter int unsigned CELLS = NUM_CELLS,
+    localparam int unsigned PORTS = RU_PORTS + DU_PORTS,
+    localparam int unsigned PRIO_BITS = $clog2(PRIOS),
+    localparam int unsigned GROUP_BITS = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int unsigned PORT_BASE = (DIR == DIR_UL) ? 0 : RU_PORTS,
+    localparam int unsigned NUM_IN = (DIR == DIR_UL) ? RU_PORTS : DU_PORTS,
+    localparam int unsigned IN_W = (NUM_IN > 1) ? $clog2(NUM_IN) : 1,
+    localparam int unsigned QUEUE_BASE = (DIR == DIR_UL) ? RU_PORTS * PRIOS : 0,
+    localparam int unsigned NQ = ((DIR == DIR_UL) ? DU_PORTS : RU_PORTS) * PRIOS,
     localparam int unsigned LQ_W = $clog2(NQ),
-    localparam int unsigned NPP = NUM_IN * NUM_PRIOS,
-    localparam int unsigned FREE_W = CNT_W + 2
+    localparam int unsigned NPP = NUM_IN * PRIOS,
+    localparam int unsigned COUNT_W = $clog2(CELLS) + 1,
+    localparam int unsigned FREE_W = COUNT_W + 2
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // classified cells
-    input  logic                                            in_valid_i,
-    input  lub_cell_t                                       in_cell_i,
-    input  lub_cls_res_t                                    in_res_i,
-    output logic                                            in_ready_o,
+    input  logic                                        in_valid_i,
+    input  lub_cell_t                                   in_cell_i,
+    input  lub_cls_res_t                                in_res_i,
+    output logic                                        in_ready_o,
     // allocation and buffer write
-    input  logic                                            alloc_valid_i,
-    input  lub_ptr_t                                        alloc_ptr_i,
-    output logic                                            alloc_take_o,
-    output logic                                            wr_valid_o,
-    output lub_ptr_t                                        wr_ptr_o,
-    output logic           [     CELL_W-1:0]                wr_data_o,
-    input  logic                                            wr_ready_i,
+    input  logic                                        alloc_valid_i,
+    input  lub_ptr_t                                    alloc_ptr_i,
+    output logic                                        alloc_take_o,
+    output logic                                        wr_valid_o,
+    output lub_ptr_t                                    wr_ptr_o,
+    output logic           [   CELL_W-1:0]              wr_data_o,
+    input  logic                                        wr_ready_i,
     // cell events
-    output logic                                            ev_valid_o,
-    output lub_cell_ev_t                                    ev_o,
+    output logic                                        ev_valid_o,
+    output lub_cell_ev_t                                ev_o,
     // configuration, queues of this direction
-    input  logic           [  NUM_PRIOS-1:0]                lossless_i,
-    input  logic           [         NQ-1:0][  ALPHA_W-1:0] alpha_i,
-    input  logic           [            1:0][NUM_PORTS-1:0] port_enable_i,
-    input  logic           [         NQ-1:0]                queue_enable_i,
+    input  logic           [    PRIOS-1:0]              lossless_i,
+    input  logic           [       NQ-1:0][ALPHA_W-1:0] alpha_i,
+    input  logic           [          1:0][  PORTS-1:0] port_enable_i,
+    input  logic           [       NQ-1:0]              queue_enable_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // the uplink pipeline has no multicast
-    input  lub_mc_groups_t [            1:0]                mc_groups_i,
+    input  lub_mc_groups_t [          1:0]              mc_groups_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [         NQ-1:0][   POOL_W-1:0] queue_pool_i,
+    input  logic           [       NQ-1:0][ POOL_W-1:0] queue_pool_i,
     // budgets of the queues and port-priorities of this direction, without the charges of the
     // cycle before
-    input  lub_cnt_t       [         NQ-1:0]                qmin_used_i,
-    input  lub_cnt_t       [         NQ-1:0]                qmin_target_i,
-    input  lub_cnt_t       [         NQ-1:0]                qmin_carve_i,
-    input  logic           [         NQ-1:0]                qmin_ready_i,
-    input  lub_cnt_t       [         NQ-1:0]                shared_used_i,
-    input  lub_cnt_t       [NUM_RGROUPS-1:0]                resv_used_i,
-    input  lub_cnt_t       [NUM_RGROUPS-1:0]                resv_target_i,
-    input  lub_cnt_t       [NUM_RGROUPS-1:0]                resv_carve_i,
-    input  logic           [NUM_RGROUPS-1:0]                resv_ready_i,
-    input  logic           [  NUM_POOLS-1:0][   FREE_W-1:0] pool_free_i,
-    input  lub_cnt_t       [        NPP-1:0]                hr_used_i,
-    input  lub_cnt_t       [        NPP-1:0]                hr_target_i,
-    input  lub_cnt_t       [        NPP-1:0]                hr_carve_i,
+    input  logic           [       NQ-1:0][COUNT_W-1:0] qmin_used_i,
+    input  logic           [       NQ-1:0][COUNT_W-1:0] qmin_target_i,
+    input  logic           [       NQ-1:0][COUNT_W-1:0] qmin_carve_i,
+    input  logic           [       NQ-1:0]              qmin_ready_i,
+    input  logic           [       NQ-1:0][COUNT_W-1:0] shared_used_i,
+    input  logic           [   GROUPS-1:0][COUNT_W-1:0] resv_used_i,
+    input  logic           [   GROUPS-1:0][COUNT_W-1:0] resv_target_i,
+    input  logic           [   GROUPS-1:0][COUNT_W-1:0] resv_carve_i,
+    input  logic           [   GROUPS-1:0]              resv_ready_i,
+    input  logic           [NUM_POOLS-1:0][ FREE_W-1:0] pool_free_i,
+    input  logic           [      NPP-1:0][COUNT_W-1:0] hr_used_i,
+    input  logic           [      NPP-1:0][COUNT_W-1:0] hr_target_i,
+    input  logic           [      NPP-1:0][COUNT_W-1:0] hr_carve_i,
     // copy budgets, downlink only
-    input  lub_copy_room_t                                  copy_room_i,
+    input  lub_copy_room_t                              copy_room_i,
     // charges of both directions decided in the cycle before
-    input  logic           [   NUM_DIRS-1:0]                flight_valid_i,
-    input  lub_charge_t    [   NUM_DIRS-1:0]                flight_i,
+    input  logic           [ NUM_DIRS-1:0]              flight_valid_i,
+    input  lub_charge_t    [ NUM_DIRS-1:0]              flight_i,
     // charge decided earlier in the same cycle by the other direction
-    input  logic                                            prior_valid_i,
-    input  lub_charge_t                                     prior_charge_i,
+    input  logic                                        prior_valid_i,
+    input  lub_charge_t                                 prior_charge_i,
     // charge decided in this cycle
-    output logic                                            chg_valid_o,
-    output lub_charge_t                                     chg_o,
+    output logic                                        chg_valid_o,
+    output lub_charge_t                                 chg_o,
     // copies taken, returned and refused
-    output lub_copy_ev_t                                    copy_o,
+    output lub_copy_ev_t                                copy_o,
     // epoch bank of the latest frame of each ingress port
-    output logic                                            lossless_drop_o
+    output logic                                        lossless_drop_o
 );
 
   localparam int unsigned OUT_W = $bits(lub_cell_ev_t) + CELL_W;
 
-  localparam int unsigned NEED_W = CNT_W + 1 + ALPHA_MAX;
+  localparam int unsigned NEED_W = COUNT_W + 1 + ALPHA_MAX;
 
   // shared cells < alpha x free cells, with alpha = 2^(code-6), is tested as
   // (shared + 1) x 2^(9-code) <= 8 x free, so that the shift stays off the free-cell path
@@ -185,7 +194,7 @@ module lub_adm_pipe
     first_acct.rgroup = in_dest.rgroup;
     first_acct.in_port = in_hdr.port;
     first_acct.cls = in_dest.cls;
-    first_acct.lossless = lossless_i[in_dest.cls];
+    first_acct.lossless = lossless_i[in_dest.cls[PRIO_BITS-1:0]];
     first_acct.mcast = mc_allowed && (in_dest.kind == DEST_MCAST);
   end
 
@@ -271,16 +280,16 @@ module lub_adm_pipe
 
   // charges of the cycle before that the counts do not hold yet; queues and port-priorities
   // belong to one direction, groups and pools to both
-  logic [IN_W+PRIO_W-1:0] d_pp;
-  logic [RGROUP_W-1:0] d_group;
+  logic [IN_W+PRIO_BITS-1:0] d_pp;
+  logic [GROUP_BITS-1:0] d_group;
   logic [POOL_W-1:0] d_pool;
   logic flight_qmin;
   logic flight_shared;
   logic flight_hr;
   logic [1:0] flight_resv;
 
-  assign d_pp = {d_idx_q, d_acct_q.cls};
-  assign d_group = d_acct_q.rgroup;
+  assign d_pp = {d_idx_q, d_acct_q.cls[PRIO_BITS-1:0]};
+  assign d_group = d_acct_q.rgroup[GROUP_BITS-1:0];
   assign d_pool = d_acct_q.pool;
   assign flight_qmin = flight_valid_i[DIR] && (flight_i[DIR].budget == BUDGET_QMIN) &&
       (flight_i[DIR].acct.queue == d_acct_q.queue);
@@ -293,16 +302,16 @@ module lub_adm_pipe
     flight_resv = '0;
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
       flight_resv += 2'(flight_valid_i[d] && (flight_i[d].budget == BUDGET_RESV) &&
-          (flight_i[d].acct.rgroup == d_group));
+          (flight_i[d].acct.rgroup == d_acct_q.rgroup));
     end
   end
 
   // budget checks on the registered counts
-  lub_cnt_t qmin_used;
-  lub_cnt_t hr_used;
-  logic [CNT_W:0] resv_used;
-  logic [CNT_W:0] resv_next;
-  logic [CNT_W:0] shared_next;
+  logic [COUNT_W-1:0] qmin_used;
+  logic [COUNT_W-1:0] hr_used;
+  logic [COUNT_W:0] resv_used;
+  logic [COUNT_W:0] resv_next;
+  logic [COUNT_W:0] shared_next;
   logic [FREE_W-1:0] free;
   logic [FREE_W-1:0] free_less;
   logic [ALPHA_W-1:0] need_shift;
@@ -315,19 +324,19 @@ module lub_adm_pipe
   logic hr_room;
   lub_budget_e budget;
 
-  assign qmin_used = qmin_used_i[d_lq_q] + CNT_W'(flight_qmin);
-  assign hr_used = hr_used_i[d_pp] + CNT_W'(flight_hr);
-  assign resv_used = {1'b0, resv_used_i[d_group]} + (CNT_W + 1)'(flight_resv);
+  assign qmin_used = qmin_used_i[d_lq_q] + COUNT_W'(flight_qmin);
+  assign hr_used = hr_used_i[d_pp] + COUNT_W'(flight_hr);
+  assign resv_used = {1'b0, resv_used_i[d_group]} + (COUNT_W + 1)'(flight_resv);
   assign resv_next = resv_used + 1'b1;
   assign free = pool_free_i[d_pool];
   assign free_less = free - 1'b1;
   assign need_shift = (d_alpha_q >= ALPHA_W'(ALPHA_MAX)) ? '0 : ALPHA_W'(ALPHA_MAX) - d_alpha_q;
-  assign shared_next = {1'b0, shared_used_i[d_lq_q]} + (CNT_W + 1)'(flight_shared) + 1'b1;
+  assign shared_next = {1'b0, shared_used_i[d_lq_q]} + (COUNT_W + 1)'(flight_shared) + 1'b1;
   assign shared_need = NEED_W'(shared_next) << need_shift;
 
   // the other direction's charge of this cycle is counted first
   assign prior_resv = prior_valid_i && (prior_charge_i.budget == BUDGET_RESV) &&
-      (prior_charge_i.acct.rgroup == d_group);
+      (prior_charge_i.acct.rgroup == d_acct_q.rgroup);
   assign prior_shared = prior_valid_i && (prior_charge_i.budget == BUDGET_SHARED) &&
       (prior_charge_i.acct.pool == d_pool);
 
