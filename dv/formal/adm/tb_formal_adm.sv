@@ -1,7 +1,20 @@
-module tb_formal_adm #(
-    parameter int unsigned CYCLES = 20000
-);
+module tb_formal_adm
   import lub_pkg::*;
+#(
+    parameter int unsigned CYCLES = 20000,
+    parameter bit MCAST_EN = 1'b1,
+    parameter int unsigned RU_PORTS = NUM_RU,
+    parameter int unsigned DU_PORTS = NUM_DU,
+    parameter int unsigned PRIOS = NUM_PRIOS,
+    parameter int unsigned GROUPS = NUM_RGROUPS,
+    parameter int unsigned CELLS = NUM_CELLS
+);
+  localparam int unsigned QUEUES = (RU_PORTS + DU_PORTS) * PRIOS;
+  localparam int unsigned PORT_PRIOS = (RU_PORTS + DU_PORTS) * PRIOS;
+  localparam int unsigned DL_QUEUES = RU_PORTS * PRIOS;
+  localparam int unsigned FEWER_PORTS = (RU_PORTS < DU_PORTS) ? RU_PORTS : DU_PORTS;
+  localparam int unsigned USED_QUEUES = (FEWER_PORTS * PRIOS < 4) ? FEWER_PORTS * PRIOS : 4;
+  localparam int unsigned USED_GROUPS = (GROUPS < 4) ? GROUPS : 4;
 
   localparam int unsigned SLOTS = 8;
   localparam int unsigned QUIET = 4;
@@ -22,21 +35,27 @@ module tb_formal_adm #(
   logic [NUM_DIRS-1:0] wr_ready = '0;
   logic [NUM_REL-1:0] rel_valid = '0;
   logic [NUM_REL-1:0][SLOT_W-1:0] rel_slot = '0;
-  logic [NUM_PRIOS-1:0] lossless = '0;
-  logic [NUM_QUEUES-1:0][ALPHA_W-1:0] alpha = '0;
-  logic [NUM_QUEUES-1:0][LIMIT_W-1:0] queue_min = '0;
-  logic [NUM_QUEUES-1:0][POOL_W-1:0] queue_pool = '0;
-  logic [NUM_RGROUPS-1:0][LIMIT_W-1:0] resv = '0;
-  logic [NUM_RGROUPS-1:0][POOL_W-1:0] resv_pool = '0;
-  logic [NUM_PP-1:0][LIMIT_W-1:0] headroom = '0;
+  logic [PRIOS-1:0] lossless = '0;
+  logic [QUEUES-1:0][ALPHA_W-1:0] alpha = '0;
+  logic [QUEUES-1:0][LIMIT_W-1:0] queue_min = '0;
+  logic [QUEUES-1:0][POOL_W-1:0] queue_pool = '0;
+  logic [GROUPS-1:0][LIMIT_W-1:0] resv = '0;
+  logic [GROUPS-1:0][POOL_W-1:0] resv_pool = '0;
+  logic [PORT_PRIOS-1:0][LIMIT_W-1:0] headroom = '0;
   logic [NUM_POOLS-1:0][LIMIT_W+1:0] pool_size = '0;
 
   always #1 clk = !clk;
 
   formal_adm #(
-      .SLOTS  (SLOTS),
-      .QUIET  (QUIET),
-      .LIMIT_W(LIMIT_W)
+      .MCAST_EN(MCAST_EN),
+      .RU_PORTS(RU_PORTS),
+      .DU_PORTS(DU_PORTS),
+      .PRIOS   (PRIOS),
+      .GROUPS  (GROUPS),
+      .CELLS   (CELLS),
+      .SLOTS   (SLOTS),
+      .QUIET   (QUIET),
+      .LIMIT_W (LIMIT_W)
   ) u_harness (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -60,7 +79,8 @@ module tb_formal_adm #(
       .headroom_i   (headroom),
       .pool_size_i  (pool_size),
       .watch_pp_i   ('0),
-      .watch_queue_i('0)
+      .watch_queue_i('0),
+      .watch_group_i('0)
   );
 
   // what the run went through
@@ -80,10 +100,10 @@ module tb_formal_adm #(
         in_port[d] = PORT_W'($urandom_range(1));
         in_last[d] = $urandom_range(99) < 40;
         in_bad[d] = $urandom_range(99) < 5;
-        in_cls[d] = PRIO_W'($urandom_range(NUM_PRIOS - 1));
-        in_group[d] = RGROUP_W'($urandom_range(3));
-        in_queue[d] = (d == int'(DIR_UL)) ? QUEUE_W'(NUM_DL_QUEUES + $urandom_range(3)) :
-            QUEUE_W'($urandom_range(3));
+        in_cls[d] = PRIO_W'($urandom_range(PRIOS - 1));
+        in_group[d] = RGROUP_W'($urandom_range(USED_GROUPS - 1));
+        in_queue[d] = (d == int'(DIR_UL)) ? QUEUE_W'(DL_QUEUES + $urandom_range(USED_QUEUES - 1)) :
+            QUEUE_W'($urandom_range(USED_QUEUES - 1));
       end
       alloc_valid[d] = (phase == 2 || $urandom_range(99) < 80) && u_harness.slot_free[d];
       wr_ready[d] = (phase == 2) || ($urandom_range(99) < 85);
@@ -115,8 +135,8 @@ module tb_formal_adm #(
         headroom_charged += int'(u_harness.ev[d].charge.budget == BUDGET_HEADROOM);
       end
     end
-    for (int p = 0; p < int'(NUM_PP); p++) begin
-      headroom_full += int'((headroom[p] != '0) && (u_harness.pp_headroom[p] == lub_cnt_t'(headroom[p])));
+    for (int p = 0; p < int'(PORT_PRIOS); p++) begin
+      headroom_full += int'((headroom[p] != '0) && (32'(u_harness.pp_headroom[p]) == 32'(headroom[p])));
     end
     released += $countones(rel_valid);
     quiet_checks += int'((32'(u_harness.quiet_q) >= QUIET) && (u_harness.shadow_pp != '0));
@@ -129,17 +149,17 @@ module tb_formal_adm #(
     headroom_full = 0;
     released = 0;
     quiet_checks = 0;
-    lossless = NUM_PRIOS'($urandom());
-    for (int q = 0; q < int'(NUM_QUEUES); q++) begin
+    lossless = PRIOS'($urandom());
+    for (int q = 0; q < int'(QUEUES); q++) begin
       alpha[q] = ALPHA_W'($urandom_range(ALPHA_MAX));
       queue_min[q] = LIMIT_W'($urandom());
       queue_pool[q] = POOL_W'($urandom());
     end
-    for (int g = 0; g < int'(NUM_RGROUPS); g++) begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
       resv[g] = LIMIT_W'($urandom());
       resv_pool[g] = POOL_W'($urandom());
     end
-    for (int p = 0; p < int'(NUM_PP); p++) begin
+    for (int p = 0; p < int'(PORT_PRIOS); p++) begin
       headroom[p] = LIMIT_W'($urandom());
     end
     for (int k = 0; k < int'(NUM_POOLS); k++) begin
