@@ -150,6 +150,9 @@ module tb_formal_adm
     released = 0;
     quiet_checks = 0;
     lossless = PRIOS'($urandom());
+    if (lossless == '0) begin
+      lossless[$urandom_range(PRIOS-1)] = 1'b1;
+    end
     for (int q = 0; q < int'(QUEUES); q++) begin
       alpha[q] = ALPHA_W'($urandom_range(ALPHA_MAX));
       queue_min[q] = LIMIT_W'($urandom());
