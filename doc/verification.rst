@@ -289,7 +289,7 @@ The hardest units have testbenches of their own, each with an independent model 
 Formal proofs
 -------------
 
-``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless and headroom counts equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_mcast). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless, headroom and queue counts and the headroom total equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_mcast). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
 
 Protocol models
 ---------------
@@ -446,7 +446,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The queue-manager proofs leave out remap holds and the side lists of parked copies, and the multicast harness leaves out aborts, returned frames and chain reads. With multicast copies, that the held-cell count equals the queued, in-flight and copy-held cells and that a valid head is a queued frame or copy of its own queue are checked only in simulation (formal_qm_mcast), not proved. The multicast proofs are bounded to 22 and 24 cycles from reset, of which the first 16 clear the read counts, and no cover run shows which cases that bound reaches.
      - Remap holds and side lists need a shadow of each hold and its parked frames, which is not built yet. The count and head properties were stopped undecided, the bounded runs at their fifth and seventh cycles after 2 to 3 minutes and the induction of the count after 6 minutes.
    * - \-
-     - The admission proofs are bounded to 6 and 8 cycles at full size, and proved by induction only at a small size with one port per direction and one held cell per direction, both with the partition carve abstracted, so partition changes are not proved. The queue cells, the headroom total, the shared and pool counts and the written-cell count are proved only to the full-size bound.
+     - The admission proofs are bounded to 6 and 8 cycles at full size, and proved by induction only at a small size with one port per direction and one held cell per direction, both with the partition carve abstracted, so partition changes are not proved. The shared and pool counts are not proved.
      - Runs to 8 and 10 cycles at full size were stopped undecided after 10 to 15 minutes, and the counts by induction were stopped undecided after 2 to 5 minutes when proved together or with two held cells per direction. The carve walk is not yet in the harness.
    * - \-
      - A port or queue disabled while a remap hold stands keeps the frames and copies parked for it on the hold until the hold is released, so after the wait its COPY_USED can read above zero and FREE_CELLS below 16,384. No test covers it.

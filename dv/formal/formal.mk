@@ -3,7 +3,7 @@ FORMAL_JOBS ?= 2
 FORMAL_ORDER := qm_mcast/qm_mcast_lists qm_mcast/qm_mcast_last adm/adm_return \
   adm/adm_budgets qm/qm_walker qm/qm_order qm/qm_ownership qm/qm_heads adm/adm_small_lossless \
   alloc/alloc_banks4 alloc/alloc_banks2 adm/adm_small_qmin adm/adm_small_pp adm/adm_small_headroom \
-  adm/adm_small_cover adm/adm_small_limits adm/adm_small_resv qm/qm_cover adm/adm_cover \
+  adm/adm_small_returns adm/adm_small_cover adm/adm_small_limits adm/adm_small_resv qm/qm_cover adm/adm_cover \
   adm/adm_small_charges qm/qm_held alloc/alloc_cover qm/qm_release qm/qm_memory alloc/alloc_start
 FORMAL_LISTED := $(wildcard $(patsubst %,dv/formal/%.sby,$(FORMAL_ORDER)))
 FORMAL_PROOFS := $(FORMAL_LISTED) $(filter-out $(FORMAL_LISTED),$(sort $(wildcard dv/formal/*/*.sby)))

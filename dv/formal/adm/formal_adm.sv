@@ -431,6 +431,8 @@ module formal_adm
   count_t [GROUPS-1:0] all_resv;
   count_t [PORT_PRIOS-1:0] all_pp;
   count_t [PORT_PRIOS-1:0] all_headroom;
+  count_t [QUEUES-1:0] all_queue;
+  count_t all_headroom_total;
   logic inv_charges;
 
   always_comb begin
@@ -438,6 +440,8 @@ module formal_adm
     all_resv = '0;
     all_pp = '0;
     all_headroom = '0;
+    all_queue = '0;
+    all_headroom_total = '0;
     inv_charges = 1'b1;
     for (int n = 0; n < int'(SLOTS + 2 * NUM_DIRS + NUM_REL); n++) begin
       pending_t item;
@@ -462,7 +466,9 @@ module formal_adm
         end
         if (item.charge.budget == BUDGET_HEADROOM) begin
           all_headroom[pp_of(item.charge)] += 1'b1;
+          all_headroom_total += 1'b1;
         end
+        all_queue[item.charge.acct.queue[QUEUE_BITS-1:0]] += 1'b1;
       end
     end
   end
@@ -654,6 +660,15 @@ module formal_adm
 `ifdef COUNT_HEADROOM
       assert (pp_headroom[watch_pp_i] == all_headroom[watch_pp_i]);
 `endif
+`ifdef COUNT_QUEUE
+      assert (queue_cells[watch_queue_i] == all_queue[watch_queue_i]);
+`endif
+`ifdef COUNT_TOTAL
+      assert (headroom_used == all_headroom_total);
+`endif
+`ifdef COUNT_WRITTEN
+      assert (charged_cells == shadow_held);
+`endif
 `endif
 `ifdef CHECK_LIMITS
       assume (inv_charges);
@@ -737,6 +752,9 @@ module formal_adm
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_pipes);
   CountersMatchCharges :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_counts);
+  QueuesMatchCharges :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (queue_cells == all_queue) && (headroom_used == all_headroom_total));
   BudgetsWithinLimits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_budgets);
 
