@@ -201,6 +201,7 @@ module formal_qm
       hold[0].key       = flow_key(lub_port_t'(0), FLOW_HELD);
       hold[0].epoch     = epoch_q;
       hold[0].new_queue = lub_queue_t'(QUEUE_BASE) + lub_queue_t'(hold_new_queue);
+      hold[0].pcp_set   = '1;
       hold_release[0]   = fence_release;
     end
   end
