@@ -390,6 +390,8 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
      - 26
      - 31
 
+The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold and mcast_drain_return were added after that run. With the design that gives a removal one hold per destination and makes a disabling commit wait for the holds bound to its queues, they and the other 37 tests that the filter ``recfg|remap|hold|mcast|drain|review`` selects were run on the simulator, two and three at a time, and all passed. On the design before that change the first three failed on the order of the removed flow and on the application of the drain, as they should.
+
 Known issues
 ------------
 

@@ -315,6 +315,25 @@ class lub_env;
     return error;
   endfunction
 
+  // a hold surely stands while a frame it surely fences waits in an enabled old queue whose
+  // priority has been paused since the frame arrived; returns that frame, or -1
+  function int hold_surely_stands(lub_model_hold hold, output int queue);
+    foreach (hold.certain[id]) begin
+      lub_model_frame frame;
+      frame = model.frames[id];
+      foreach (frame.outcomes[0].queues[j]) begin
+        queue = frame.outcomes[0].queues[j];
+        if (!(queue inside {hold.old_queues}) || model.queue_disabled[queue] ||
+            frame.sent_queues.exists(queue) || frame.flushed.exists(queue))
+          continue;
+        if (scoreboard.paused_throughout(queue / NumPrios, queue % NumPrios, frame.last_cycle,
+                                         cycle_count))
+          return id;
+      end
+    end
+    return -1;
+  endfunction
+
   // REMAP_FULL when the staged remaps need more holds than their direction has free: surely when
   // the holds that surely stand leave too few, and either outcome while others may stand
   function int holds_free(int error);
@@ -322,46 +341,32 @@ class lub_env;
       lub_model_hold standing[$];
       int needed;
       int sure;
+      int queue;
       needed = model.holds_needed(up);
       if (needed == 0) continue;
       model.standing_holds(up, cycle_count, standing);
       sure = 0;
-      foreach (standing[h]) begin
-        int waiting[$];
-        foreach (standing[h].certain[id]) waiting.push_back(id);
-        if (surely_waiting(waiting)) sure++;
-      end
+      foreach (standing[h]) if (hold_surely_stands(standing[h], queue) >= 0) sure++;
       if (needed + sure > MaxHolds) return COMMIT_REMAP_FULL;
       if (needed + standing.size() > MaxHolds && error == COMMIT_REMAP_FULL) return error;
     end
     return COMMIT_OK;
   endfunction
 
-  // a disabling commit is applied only once the holds with a disabled new queue have ended, so
-  // none may still fence a frame that waited behind a pause of an enabled queue throughout
+  // a disabling commit is applied only once the holds with a disabled new queue have ended
   function void check_bound_holds(int wait_epoch);
     lub_model_hold bound[$];
     if (wait_epoch != model.disable_epoch) return;
     model.bound_holds(cycle_count, bound);
     foreach (bound[h]) begin
-      foreach (bound[h].certain[id]) begin
-        lub_model_frame frame;
-        frame = model.frames[id];
-        foreach (frame.outcomes[0].queues[j]) begin
-          int queue;
-          queue = frame.outcomes[0].queues[j];
-          if (!(queue inside {bound[h].old_queues}) || model.queue_disabled[queue] ||
-              frame.sent_queues.exists(queue) || frame.flushed.exists(queue))
-            continue;
-          if (scoreboard.paused_throughout(queue / NumPrios, queue % NumPrios, frame.last_cycle,
-                                           cycle_count)) begin
-            fail($sformatf(
-                 "epoch %0d was applied while the hold of key %h on queues %p stood: frame %0d waits in queue %0d",
-                 wait_epoch, bound[h].log_key, bound[h].new_queues, id, queue));
-            return;
-          end
-        end
-      end
+      int id;
+      int queue;
+      id = hold_surely_stands(bound[h], queue);
+      if (id < 0) continue;
+      fail($sformatf(
+           "epoch %0d was applied while the hold of key %h on queues %p stood: frame %0d waits in queue %0d",
+           wait_epoch, bound[h].log_key, bound[h].new_queues, id, queue));
+      return;
     end
   endfunction
 
