@@ -187,7 +187,7 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - Under load, a downlink flow moved from a paused queue of RU port 2 to a queue of RU port 1, and then another to a group of RU ports 1 and 3, and in each case port 1 drained while the hold stands.
      - APPLIED_EPOCH stays short of the drain for 2,000 cycles while the pause lasts. After the wait, the older frames have left, no newer frame leaves port 1, the group's copies reach port 3 in order, QUEUE_DEPTH, QUEUE_FRAMES and COPY_USED of port 1 read zero, and with the load stopped FREE_CELLS reads 16,384 and MC_CELLS zero.
    * - mcast_drain_return
-     - 32 multicast frames whose copies on RU port 1 have been sent and whose copies wait on paused RU port 0, then port 0 drained while RU ports 1 to 7 send a backlog of short frames at line rate.
+     - 32 multicast frames whose copies on RU port 1 have been sent and whose copies wait on paused RU port 0, then port 0 drained while RU ports 1 to 7 send a backlog of short frames at line rate, and again with those ports idle.
      - MC_CELLS reads zero within 2 cycles per cell walked plus 100 cycles of the acceptance, plus one cycle for each frame started on another port in that time and one more per port, measured from the last read that still showed cells to the end of the COMMIT_STATUS read that showed the acceptance.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.

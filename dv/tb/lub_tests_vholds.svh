@@ -421,36 +421,15 @@ class lub_test_mcast_drain_return extends lub_test_vholds;
     super.new(env);
   endfunction
 
-  task body();
-    lub_flow group_flow;
+  lub_flow group_flow;
+
+  // frames whose copies on port 1 have been sent and whose copies on paused port 0 wait; returns
+  // their cells
+  task park_copies(int count, output int cells);
     lub_frame frame;
     int copies[int];
-    int cells;
-    int error;
-    int selected;
-    int bound;
-    longint accepted;
-    longint last_stored;
-    longint returned;
-    longint started;
-    bit [31:0] value;
-    group_flow = make_flow(8, 1'b1, 'h0A41, 1'b1, 1, KIND_MULTICAST, 7, 1);
-    env.add_flow(group_flow);
-    for (int c = 0; c < 4; c++) begin
-      env.add_flow(make_flow(8, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 1), 0));
-    end
-    for (int c = 0; c < 3; c++) begin
-      env.add_flow(make_flow(9, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 5), 0));
-    end
-    env.write(RegMcGroup + 16'(4 * 7), 8'h03);
-    env.apply_plan(env.plan);
-    start_watch(10'h0FF);
-
-    // copies on ports 0 and 1; port 1 sends its own, port 0 keeps the last ones
-    env.stall_ok = 1'b1;
-    env.pause.set(0, 8'hFF);
     cells = 0;
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < count; i++) begin
       frame = flow_frame(group_flow, $urandom_range(1200, 64));
       copies[frame.id] = 1;
       cells += cells_of(frame.size);
@@ -460,26 +439,25 @@ class lub_test_mcast_drain_return extends lub_test_vholds;
     while (count_seen(1, copies) < copies.num()) env.cycles(64);
     env.cycles(200);
     env.expect_reg(RegMcCells, cells, 32'h7FFF, "MC_CELLS before the drain");
+  endtask
 
-    // a backlog of short frames on each of RU ports 1 to 7
-    for (int p = 1; p < NumRu; p++) env.pause.set(p, 8'hFF);
-    for (int i = 0; i < 64; i++) begin
-      for (int p = 1; p < NumRu; p++) begin
-        frame = make_frame(p < 5 ? 8 : 9, $urandom_range(200, 64), 1'b1, p < 5 ? p - 1 : p - 5,
-                           1'b0, 0);
-        env.driver[p<5?8 : 9].put(frame);
-      end
-    end
-    env.wait_drivers_idle();
-    env.cycles(300);
-
-    // drain port 0 while the backlog is sent
+  // drain port 0, with the pauses of the other ports released at the commit, and bound the time
+  // from the acceptance to the last read of MC_CELLS that still shows cells
+  task drain_and_measure(int cells, string what);
+    int error;
+    int selected;
+    int bound;
+    longint accepted;
+    longint last_stored;
+    longint returned;
+    longint started;
+    bit [31:0] value;
     env.write(RegPortEnable, 10'h3FE);
     for (int p = 1; p < NumRu; p++) env.pause.set(p, 8'h00);
     started = cycle_count;
     env.commit(10'h001, error, COMMIT_OK);
     accepted = cycle_count;
-    last_stored = -1;
+    last_stored = accepted;
     do begin
       longint read_start;
       read_start = cycle_count;
@@ -497,9 +475,9 @@ class lub_test_mcast_drain_return extends lub_test_vholds;
       end
     end
     bound = 2 * cells + 100 + selected;
-    $display("METRIC mcast_drain_cells=%0d", cells);
-    $display("METRIC mcast_drain_return_bound=%0d", bound);
-    $display("METRIC mcast_drain_return_seen=%0d", last_stored - accepted);
+    $display("METRIC mcast_drain_%s_cells=%0d", what, cells);
+    $display("METRIC mcast_drain_%s_bound=%0d", what, bound);
+    $display("METRIC mcast_drain_%s_seen=%0d", what, last_stored - accepted);
     if (last_stored - accepted > bound) begin
       fail($sformatf(
            "MC_CELLS still read nonzero %0d cycles after the drain of %0d cells was accepted, bound %0d",
@@ -511,6 +489,45 @@ class lub_test_mcast_drain_return extends lub_test_vholds;
     env.wait_applied(env.epoch);
     for (int q = 0; q < NumPrios; q++) env.scoreboard.flush_queue(q);
     check_drained(0);
+  endtask
+
+  task body();
+    lub_frame frame;
+    int cells;
+    group_flow = make_flow(8, 1'b1, 'h0A41, 1'b1, 1, KIND_MULTICAST, 7, 1);
+    env.add_flow(group_flow);
+    for (int c = 0; c < 4; c++) begin
+      env.add_flow(make_flow(8, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 1), 0));
+    end
+    for (int c = 0; c < 3; c++) begin
+      env.add_flow(make_flow(9, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * (c + 5), 0));
+    end
+    env.write(RegMcGroup + 16'(4 * 7), 8'h03);
+    env.apply_plan(env.plan);
+    start_watch(10'h0FF);
+    env.stall_ok = 1'b1;
+    env.pause.set(0, 8'hFF);
+    park_copies(32, cells);
+
+    // a backlog of short frames on each of RU ports 1 to 7, sent during the drain
+    for (int p = 1; p < NumRu; p++) env.pause.set(p, 8'hFF);
+    for (int i = 0; i < 64; i++) begin
+      for (int p = 1; p < NumRu; p++) begin
+        frame = make_frame(p < 5 ? 8 : 9, $urandom_range(200, 64), 1'b1, p < 5 ? p - 1 : p - 5,
+                           1'b0, 0);
+        env.driver[p<5?8 : 9].put(frame);
+      end
+    end
+    env.wait_drivers_idle();
+    env.cycles(300);
+    drain_and_measure(cells, "loaded");
+
+    // again with the other ports idle, where the bound has no walker waits
+    env.drain();
+    env.write(RegPortEnable, 10'h3FF);
+    env.commit_and_wait(10'h001);
+    park_copies(32, cells);
+    drain_and_measure(cells, "idle");
     env.stall_ok = 1'b0;
     env.drain();
     env.check_empty(queue_mask('{9, 8, 16, 24, 32, 40, 48, 56}));
