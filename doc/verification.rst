@@ -390,7 +390,7 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
      - 26
      - 31
 
-The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold and mcast_drain_return were added after that run. With the design that gives a removal one hold per destination and makes a disabling commit wait for the holds bound to its queues, they and the other 37 tests that the filter ``recfg|remap|hold|mcast|drain|review`` selects were run on the simulator, two and three at a time, and all passed. On the design before that change the first three failed on the order of the removed flow and on the application of the drain, as they should.
+The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold and mcast_drain_return were added after that run. With the design that gives a removal one hold per destination and makes a disabling commit wait for the holds bound to its queues, they and the other 37 tests that the filter ``recfg|remap|hold|mcast|drain|review`` selects were run on the simulator, two and three at a time, and all passed. On the design before that change the first three failed on the order of the removed flow and on the application of the drain, as they should. The four were also run under Verilator from one build with the seeds of the test list. hold_removal_staged_pcp, hold_removal_split and mcast_drain_return passed, with 13, 28 and 9 seconds of processor time, and drain_with_standing_hold failed on an assertion of the design (see Known issues).
 
 Known issues
 ------------
@@ -407,6 +407,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - recfg_pcp_over_flow_hold
      - Under Verilator in make coverage the test prints nothing after its first line and is stopped at the runner's 300 s limit, with Verilator's constraint solver running, while it passes on the simulator. make coverage therefore leaves it out.
      - Open. Whether the time goes to the solver behind randomize() or to a stall of the test or the design under Verilator has not been traced.
+   * - drain_with_standing_hold
+     - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 15,400, when the pause is released after RU port 1 has been drained while the multicast hold of flow 0x0A32 stands, so that the hold ends and its copies for port 1 are appended and flushed. The test passes on the simulator with that seed, and on Verilator with seeds 130 and 131.
+     - Open. The assertion is inside the design, the same as for mcast_drain_loaded, and the failure has not been traced from the ports.
    * - mcast_drain_loaded
      - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed. With the design after the per-queue selected-frame FIFOs it still fails on Verilator at the same cycle, and passes on the simulator.
      - Open. The assertion is inside the design, and the failure has not been traced from the ports.
