@@ -187,7 +187,7 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - Under load, a downlink flow moved from a paused queue of RU port 2 to a queue of RU port 1, and then another to a group of RU ports 1 and 3, and in each case port 1 drained while the hold stands.
      - APPLIED_EPOCH stays short of the drain for 2,000 cycles while the pause lasts. After the wait, the older frames have left, no newer frame leaves port 1, the group's copies reach port 3 in order, QUEUE_DEPTH, QUEUE_FRAMES and COPY_USED of port 1 read zero, and with the load stopped FREE_CELLS reads 16,384 and MC_CELLS zero.
    * - mcast_drain_return
-     - 32 multicast frames whose copies on RU port 1 have been sent and whose copies wait on paused RU port 0, then port 0 drained while RU ports 1 to 7 send a backlog of short frames at line rate.
+     - 32 multicast frames whose copies on RU port 1 have been sent and whose copies wait on paused RU port 0, then port 0 drained while RU ports 1 to 7 send a backlog of short frames at line rate, and again with those ports idle.
      - MC_CELLS reads zero within 2 cycles per cell walked plus 100 cycles of the acceptance, plus one cycle for each frame started on another port in that time and one more per port, measured from the last read that still showed cells to the end of the COMMIT_STATUS read that showed the acceptance.
    * - remap_port_move, remap_idle_old_queue
      - An uplink and a downlink flow moved to another egress port behind a backlog, and a move whose old queue is already empty.
@@ -390,6 +390,8 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
      - 26
      - 31
 
+The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold and mcast_drain_return were added after that run. With the design that gives a removal one hold per destination and makes a disabling commit wait for the holds bound to its queues, they and the other 37 tests that the filter ``recfg|remap|hold|mcast|drain|review`` selects were run on the simulator, two and three at a time, and all passed. On the design before that change the first three failed on the order of the removed flow and on the application of the drain, as they should. The four were also run under Verilator from one build with the seeds of the test list. hold_removal_staged_pcp, hold_removal_split and mcast_drain_return passed, with 13, 28 and 9 seconds of processor time, and drain_with_standing_hold failed on an assertion of the design (see Known issues).
+
 Known issues
 ------------
 
@@ -405,6 +407,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - recfg_pcp_over_flow_hold
      - Under Verilator in make coverage the test prints nothing after its first line and is stopped at the runner's 300 s limit, with Verilator's constraint solver running, while it passes on the simulator. make coverage therefore leaves it out.
      - Open. Whether the time goes to the solver behind randomize() or to a stall of the test or the design under Verilator has not been traced.
+   * - drain_with_standing_hold
+     - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 15,400, when the pause is released after RU port 1 has been drained while the multicast hold of flow 0x0A32 stands, so that the hold ends and its copies for port 1 are appended and flushed. The test passes on the simulator with that seed, and on Verilator with seeds 130 and 131.
+     - Open. The assertion is inside the design, the same as for mcast_drain_loaded, and the failure has not been traced from the ports.
    * - mcast_drain_loaded
      - On Verilator with the seed of the test list, the design's assertion FlushHeld in the flush unit of the downlink fails at about cycle 17,900, near the commit that drains RU port 5 under load. The same test passes on the simulator with that seed and another, and on Verilator with another seed. With the design after the per-queue selected-frame FIFOs it still fails on Verilator at the same cycle, and passes on the simulator.
      - Open. The assertion is inside the design, and the failure has not been traced from the ports.
