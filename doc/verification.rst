@@ -199,6 +199,15 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - recfg_pcp_over_flow_hold
      - A flow's entry removed under load while its frames wait in a paused queue, then the PCP entry that is its fallback moved to another queue, and committed again after the pause has lifted and the hold has ended.
      - HOLD_PENDING from the model while the removal hold stands, the same commit accepted after it ends, and the flow's frames complete and in order on its egress port.
+   * - cov_classify, lean_cov_classify
+     - Random frames of the four header kinds (tagged or not, with the flow EtherType or not) from RU ports 0 and 3 and DU ports 8 and 9 to PCP and flow entries that name a drop, a queue of the other direction, a disabled queue, a multicast group without members and one with two members. They are sent under the reset parsing registers, then with FLOW_ETHERTYPE set to the EtherType of the plain frames and FLOW_OFFSET at 60 and 0, then with other DEFAULT_PRIO values, and last from a port disabled by a commit.
+     - RX_DROPS of each port after the first part against a count from the test's own entries, and a drop for each reason of classification.
+   * - cov_csr, lean_cov_csr
+     - Four writes with random data and strobes to one register of every read-write kind, then writes with any strobes to a pool and a queue watermark and a histogram bin after traffic, and to COPY_DROPS. In the lean build MC_CELLS, HIST_BIN_WIDTH, every copy register and port shaper, and a sample of the groups, queue shapers, DU PP_COPIES and histogram bins are written where writable and read. Then accesses while the core is held in reset and while it initializes, and core resets at random register cycles of a write.
+     - Read-back of the merged bytes against the model, zero after the clearing writes, zero without PSLVERR for removed features, PSLVERR in reset, STATUS.INIT_DONE set at the first access without PSLVERR, no effect of a refused write, the cut write completed, and the registers written reading their reset values afterwards.
+   * - cov_abort_load, lean_cov_abort_load
+     - Every RU port at line rate with 64-byte frames, and the DU ports at half their line rate with frames of any size. Thirty-two staging commands (new keys and keys of the traffic) are issued, and the entries are aborted 200 cycles after the load has started, and followed by a commit of nothing under the load. Then 16 new flow entries are staged and committed under the load, so that the completion replays the log, and a commit of nothing follows.
+     - Ingress tready never low on a loaded port, classification of the later frames under the restored and the replayed bank, the residence bound of the lossless frames, the time of each abort (``METRIC abort_cycles_*``), no lossless drop, counters and an empty buffer.
 
 The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
 

@@ -1114,6 +1114,7 @@ endclass
 `include "lub_tests_mcast_drain.svh"
 `include "lub_tests_vrecfg.svh"
 `include "lub_tests_holds.svh"
+`include "lub_tests_cov.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1311,6 +1312,7 @@ function automatic lub_test make_test(string name, lub_env env);
         "mcast_remap_removed_fallback", "mcast_residence_8", "mcast_drain_loaded",
         "mcast_lossless_paused_member", "mcast_lossy_slow_member", "mcast_buffer_exhaust":
     return make_mcast_test(name, env);
+    "cov_classify", "cov_csr", "cov_abort_load": return make_cov_test(name, env);
     "pause_no_hol": begin
       pause_no_hol = new(env);
       return pause_no_hol;
