@@ -411,7 +411,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Grants are steered by free-cell count so that this is rare, but it is not prevented.
    * - \-
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
-     - The replay shares the lookup read ports.
+     - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
      - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
      - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
@@ -431,8 +431,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The time of make coverage and of make ci on two cores is not shown. In a clean-clone CI run on eight cores make coverage took 1,373 s with 4,711 s of processor time, which on two cores is about 40 minutes.
      - Only eight-core runs were made. The builds of the top-level testbench under Verilator take about half of it.
    * - \-
-     - In the last make coverage run the bins reason[2] and reason[3] of cover point drop_cp (frames dropped by a drop entry and by a queue of the wrong direction) were not hit, which earlier runs hit and whose cause is not traced. No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
-     - Tests not written yet.
+     - In the last make coverage run (COVERAGE_JOBS=3 on a loaded machine, 2,967 s) the lines reached 98.6 %, the branches 98.0 % and the cover points 126 of 126, and the target failed only because cov_abort_load and lean_cov_abort_load, in a longer form than the present one, passed the runner's 300 s limit. The present cov_abort_load, built and run alone for coverage (94 s) and merged with that run, hit no further point. Unhit in rtl/ remain the read arms of FLOW_ETHERTYPE, LOSSLESS_CLASSES, HIST_BIN_WIDTH, IRQ_ENABLE, STAGE_KEY and STAGE_DEST and the default of one case in lub_csr_regs, the lean outcomes of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
+     - cov_csr writes each of those global registers with partial strobes and reads it back, and lean_cov_csr writes the shaper and copy registers in the lean build, so why those points stay unhit has not been traced from the ports. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
+   * - \-
+     - In the lean build STATUS.INIT_DONE is set about 310 cycles after a core reset is released (``METRIC init_cycles`` of lean_cov_csr), while the interface specification gives about 1,100 cycles for the initialization pass, which the full build takes.
+     - Open. The specification gives one figure for both builds, and which of the two is to change has not been decided.
    * - \-
      - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - Saturation is out of reach of simulation.
