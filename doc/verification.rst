@@ -213,6 +213,15 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - recfg_pcp_over_flow_hold
      - A flow's entry removed under load while its frames wait in a paused queue, then the PCP entry that is its fallback moved to another queue, and committed again after the pause has lifted and the hold has ended.
      - HOLD_PENDING from the model while the removal hold stands, the same commit accepted after it ends, and the flow's frames complete and in order on its egress port.
+   * - cov_classify, lean_cov_classify
+     - Random frames of the four header kinds (tagged or not, with the flow EtherType or not) from RU ports 0 and 3 and DU ports 8 and 9 to PCP and flow entries that name a drop, a queue of the other direction, a disabled queue, a multicast group without members and one with two members. They are sent under the reset parsing registers, then with FLOW_ETHERTYPE set to the EtherType of the plain frames and FLOW_OFFSET at 60 and 0, then with other DEFAULT_PRIO values, and last from a port disabled by a commit.
+     - RX_DROPS of each port after the first part against a count from the test's own entries, and a drop for each reason of classification.
+   * - cov_csr, lean_cov_csr
+     - Four writes with random data and strobes to one register of every read-write kind, then writes with any strobes to a pool and a queue watermark and a histogram bin after traffic, and to COPY_DROPS. In the lean build MC_CELLS, HIST_BIN_WIDTH, every copy register and port shaper, and a sample of the groups, queue shapers, DU PP_COPIES and histogram bins are written where writable and read. Then accesses while the core is held in reset and while it initializes, and core resets at random register cycles of a write.
+     - Read-back of the merged bytes against the model, zero after the clearing writes, zero without PSLVERR for removed features, PSLVERR in reset, STATUS.INIT_DONE set at the first access without PSLVERR, no effect of a refused write, the cut write completed, and the registers written reading their reset values afterwards.
+   * - cov_abort_load, lean_cov_abort_load
+     - Every RU port at line rate with 64-byte frames, and the DU ports at half their line rate with frames of any size. Thirty-two staging commands (new keys and keys of the traffic) are issued, and the entries are aborted 200 cycles after the load has started, and followed by a commit of nothing under the load. Then 16 new flow entries are staged and committed under the load, so that the completion replays the log, and a commit of nothing follows.
+     - Ingress tready never low on a loaded port, classification of the later frames under the restored and the replayed bank, the residence bound of the lossless frames, the time of each abort (``METRIC abort_cycles_*``), no lossless drop, counters and an empty buffer.
 
 The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
 
@@ -418,7 +427,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Grants are steered by free-cell count so that this is rare, but it is not prevented.
    * - \-
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
-     - The replay shares the lookup read ports.
+     - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
      - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
      - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
@@ -438,8 +447,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The time of make coverage and of make ci on two cores is not shown. In a clean-clone CI run on eight cores make coverage took 1,373 s with 4,711 s of processor time, which on two cores is about 40 minutes.
      - Only eight-core runs were made. The builds of the top-level testbench under Verilator take about half of it.
    * - \-
-     - In the last make coverage run the bins reason[2] and reason[3] of cover point drop_cp (frames dropped by a drop entry and by a queue of the wrong direction) were not hit, which earlier runs hit and whose cause is not traced. No test sends an untagged frame without an eCPRI flow identifier (cover point tagged_ecpri_x), and no top-level test reaches some CSR branches (partial writes merged with the old value, the lean build's shaper and multicast registers, an access while the core is down, counter saturation) and a staging replay under full lookup load.
-     - Tests not written yet.
+     - In the last make coverage run (COVERAGE_JOBS=3 on a loaded machine, 2,967 s) the lines reached 98.6 %, the branches 98.0 % and the cover points 126 of 126, and the target failed only because cov_abort_load and lean_cov_abort_load, in a longer form than the present one, passed the runner's 300 s limit. The present cov_abort_load, built and run alone for coverage (94 s) and merged with that run, hit no further point. Unhit in rtl/ remain the read arms of FLOW_ETHERTYPE, LOSSLESS_CLASSES, HIST_BIN_WIDTH, IRQ_ENABLE, STAGE_KEY and STAGE_DEST and the default of one case in lub_csr_regs, the lean outcomes of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
+     - cov_csr writes each of those global registers with partial strobes and reads it back, and lean_cov_csr writes the shaper and copy registers in the lean build, so why those points stay unhit has not been traced from the ports. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
+   * - \-
+     - In the lean build STATUS.INIT_DONE is set about 310 cycles after a core reset is released (``METRIC init_cycles`` of lean_cov_csr), while the interface specification gives about 1,100 cycles for the initialization pass, which the full build takes.
+     - Open. The specification gives one figure for both builds, and which of the two is to change has not been decided.
    * - \-
      - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - Saturation is out of reach of simulation.
