@@ -169,7 +169,7 @@ Clocks and resets
 
 Both resets are active low, asserted asynchronously and released through a synchronizer inside their domain. No port accepts a transfer while the logic behind it is in reset.
 
-A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. An egress frame cut by the reset ends without tlast, and the MAC must treat a core reset as an abort. After the reset the core runs an initialization pass of about 1,100 cycles. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
+A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. An egress frame cut by the reset ends without tlast, and the MAC must treat a core reset as an abort. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
 
 A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration and counters untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after a register-domain reset ends is carried out normally. After a core reset, accesses complete with PSLVERR and no effect until STATUS.INIT_DONE is set, and are carried out normally from then on.
 

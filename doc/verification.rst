@@ -450,9 +450,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - In the last make coverage run (COVERAGE_JOBS=3 on a loaded machine, 2,967 s) the lines reached 98.6 %, the branches 98.0 % and the cover points 126 of 126, and the target failed only because cov_abort_load and lean_cov_abort_load, in a longer form than the present one, passed the runner's 300 s limit. The present cov_abort_load, built and run alone for coverage (94 s) and merged with that run, hit no further point. Unhit in rtl/ remain the read arms of FLOW_ETHERTYPE, LOSSLESS_CLASSES, HIST_BIN_WIDTH, IRQ_ENABLE, STAGE_KEY and STAGE_DEST and the default of one case in lub_csr_regs, the lean outcomes of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
      - cov_csr writes each of those global registers with partial strobes and reads it back, and lean_cov_csr writes the shaper and copy registers in the lean build, so why those points stay unhit has not been traced from the ports. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
    * - \-
-     - In the lean build STATUS.INIT_DONE is set about 310 cycles after a core reset is released (``METRIC init_cycles`` of lean_cov_csr), while the interface specification gives about 1,100 cycles for the initialization pass, which the full build takes.
-     - Open. The specification gives one figure for both builds, and which of the two is to change has not been decided.
-   * - \-
      - Not covered by a top-level test: histogram bin saturation, which needs about 4.3 x 10^9 frames in one bin.
      - Saturation is out of reach of simulation.
    * - \-
