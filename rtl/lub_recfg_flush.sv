@@ -88,7 +88,11 @@ module lub_recfg_flush
     assign unused_gnt = ^gnt;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    `LUB_ASSERT(FlushHeld, valid_q && !flush_ready_i[d] |=> valid_q && $stable(queue_q))
+    // stated on the ports, because Verilator keeps one $past of queue_q for both copies of
+    // this block and so compares the downlink queue with the uplink one
+    `LUB_ASSERT(
+        FlushHeld,
+        flush_valid_o[d] && !flush_ready_i[d] |=> flush_valid_o[d] && $stable(flush_queue_o[d]))
     `LUB_ASSERT(FlushInDirection, valid_q |-> 32'(queue_q) - BASE < COUNT)
   end
 
