@@ -328,7 +328,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. On Verilator, mcast_drain_loaded failed the assertion FlushHeld of the flush unit when a downlink flush waited one cycle behind an enqueue. Verilator 5.052 kept a single $past register for the two copies of that assertion in the unit's loop over the directions, so the downlink queue was compared with the last uplink one. A trace of the unit's registers around the failure showed the flush held, with its queue unchanged, for as long as ready was low. The assertion is now stated on the unit's ports, whose indexed names Verilator keeps apart. mcast_drain_loaded then passes on the simulator, and on Verilator it runs to its final counter check, which fails as listed under Known issues. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. In a clean-clone CI run of the integrated design make coverage failed only because recfg_pcp_over_flow_hold did not finish within 300 s under Verilator. That test is now listed under Known issues, which make coverage leaves out, and the next run of make coverage passed, with 98.6 % of the RTL's lines, 97.9 % of its branches and 123 of 126 cover points.
+With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. On Verilator, mcast_drain_loaded failed the assertion FlushHeld of the flush unit when a downlink flush waited one cycle behind an enqueue. Verilator 5.052 kept a single $past register for the two copies of that assertion in the unit's loop over the directions, so the downlink queue was compared with the last uplink one. A trace of the unit's registers around the failure showed the flush held, with its queue unchanged, for as long as ready was low. The assertion is now stated on the unit's ports, whose indexed names Verilator keeps apart. mcast_drain_loaded then passes on the simulator, and on Verilator it runs to its final counter check, which fails as listed under Known issues. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. In a clean-clone CI run of the integrated design make coverage failed only because recfg_pcp_over_flow_hold did not finish within 300 s under Verilator. The next run of make coverage, which left that test out, passed with 98.6 % of the RTL's lines, 97.9 % of its branches and 123 of 126 cover points. The test had stalled in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, while the background load went on drawing frames through the constraint solver. The test now polls that condition once a cycle, and passes on Verilator in about 35 s of run time and on the simulator. make coverage has not been run again since.
 
 In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
@@ -388,9 +388,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - Test
      - Issue
      - Reason
-   * - recfg_pcp_over_flow_hold
-     - Under Verilator in make coverage the test prints nothing after its first line and is stopped at the runner's 300 s limit, with Verilator's constraint solver running, while it passes on the simulator. make coverage therefore leaves it out.
-     - Open. Whether the time goes to the solver behind randomize() or to a stall of the test or the design under Verilator has not been traced.
    * - mcast_drain_loaded
      - On Verilator with the seed of the test list, ENQ_FRAMES and DEQ_FRAMES of queue 42 (RU port 5, priority 2) read 113 after the traffic has drained, one less than the model expects, and every other counter matches. The test passes on the simulator.
      - Open. The copy that the model counts in queue 42 and the design does not has not been found. The run had one lossy frame past the admission margin that was sent.

@@ -185,7 +185,8 @@ class lub_test_recfg_pcp_over_flow_hold extends lub_test_more;
     env.stall_ok = 1'b1;
     env.pause.set_bit(8, 2, 1'b1);
     send_flow(8, 200);
-    wait (env.driver[0].idle());
+    // polled, because Verilator does not wake a wait whose condition calls a function
+    while (!env.driver[0].idle()) env.cycles(1);
     env.cycles(200);
     env.stage_flow(0, 'h0301, KIND_UNICAST, 66, 2, 0, error, 1'b1);
     env.commit(10'h001, error, COMMIT_OK);
