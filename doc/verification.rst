@@ -64,7 +64,7 @@ Where the order is free
 
 The interface specification leaves some outcomes open, and the model then accepts any of them.
 
-* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order.
+* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy, or when the copy may have been refused.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
 * A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves, until a later frame of its ingress port leaves its queue before it, which shows it refused, or, after a drain, until it is settled as refused. The copy tests check exact counts that their own stimulus gives.
 * The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A release reaches admission two cycles after the read and a drop may be decided against the occupancy of any of the last few cycles, so a frame is expected to be admitted only if it also fits with every frame whose last copy left from 16 cycles before its first beat on counted again, and with every earlier frame whose outcome is not yet known charged, also one that did not fit in the model.
@@ -328,7 +328,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. On Verilator, mcast_drain_loaded failed the assertion FlushHeld of the flush unit when a downlink flush waited one cycle behind an enqueue. Verilator 5.052 kept a single $past register for the two copies of that assertion in the unit's loop over the directions, so the downlink queue was compared with the last uplink one. A trace of the unit's registers around the failure showed the flush held, with its queue unchanged, for as long as ready was low. The assertion is now stated on the unit's ports, whose indexed names Verilator keeps apart. mcast_drain_loaded then passes on the simulator, and on Verilator it runs to its final counter check, which fails as listed under Known issues. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. In a clean-clone CI run of the integrated design make coverage failed only because recfg_pcp_over_flow_hold did not finish within 300 s under Verilator. The next run of make coverage, which left that test out, passed with 98.6 % of the RTL's lines, 97.9 % of its branches and 123 of 126 cover points. The test had stalled in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, while the background load went on drawing frames through the constraint solver. The test now polls that condition once a cycle, and passes on Verilator in about 35 s of run time and on the simulator. make coverage has not been run again since.
+With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. On Verilator, mcast_drain_loaded failed the assertion FlushHeld of the flush unit when a downlink flush waited one cycle behind an enqueue. Verilator 5.052 kept a single $past register for the two copies of that assertion in the unit's loop over the directions, so the downlink queue was compared with the last uplink one. A trace of the unit's registers around the failure showed the flush held, with its queue unchanged, for as long as ready was low. The assertion is now stated on the unit's ports, whose indexed names Verilator keeps apart. Past that point the test failed on Verilator at its final check, with ENQ_FRAMES and DEQ_FRAMES of queue 42 one below the expected count. A multicast frame whose first beat came five cycles after the drain had begun to flush the queues of RU port 5 had taken the new epoch, in which that port is disabled, and so had no copy there, while the scoreboard had counted a flushed copy of it. The scoreboard now follows the rule on flushed copies given above, and mcast_drain_loaded passes on Verilator and on the simulator. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. In a clean-clone CI run of the integrated design make coverage failed only because recfg_pcp_over_flow_hold did not finish within 300 s under Verilator. The next run of make coverage, which left that test out, passed with 98.6 % of the RTL's lines, 97.9 % of its branches and 123 of 126 cover points. The test had stalled in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, while the background load went on drawing frames through the constraint solver. The test now polls that condition once a cycle, and passes on Verilator in about 35 s of run time and on the simulator. make coverage has not been run again since.
 
 In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
@@ -388,9 +388,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - Test
      - Issue
      - Reason
-   * - mcast_drain_loaded
-     - On Verilator with the seed of the test list, ENQ_FRAMES and DEQ_FRAMES of queue 42 (RU port 5, priority 2) read 113 after the traffic has drained, one less than the model expects, and every other counter matches. The test passes on the simulator.
-     - Open. The copy that the model counts in queue 42 and the design does not has not been found. The run had one lossy frame past the admission margin that was sent.
    * - \-
      - The removal of a flow entry gets no hold when the PCP entries of the flow's port name more than one destination, so the flow's order across that commit is not kept.
      - A hold has one new destination, and the log row of a removal does not name the PCP of the flow's frames.

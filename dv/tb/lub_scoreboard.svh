@@ -41,6 +41,9 @@ class lub_scoreboard;
   // frames the model admits or may admit that have not yet left every queue
   bit open_frames[int];
   lub_frame pending[$];
+
+  // flushed copies that the design may not have made, by frame and queue
+  bit flushed_maybe[longint];
   bit window_open;
   longint window_start;
 
@@ -727,6 +730,18 @@ class lub_scoreboard;
     return offered == 0 ? 0.0 : real'(sent) / real'(offered);
   endfunction
 
+  // a queue named by every outcome that the frame may have taken
+  function bit named_by_every_outcome(lub_model_frame result, int queue);
+    foreach (result.outcomes[i]) begin
+      bit named;
+      if (result.outcomes[i].drop != DROP_NONE) continue;
+      named = 1'b0;
+      foreach (result.outcomes[i].queues[j]) if (result.outcomes[i].queues[j] == queue) named = 1'b1;
+      if (!named) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // frames of a queue flushed by a drain or a disabled queue
   function void flush_queue(int queue);
     lub_model_frame finished[$];
@@ -742,6 +757,11 @@ class lub_scoreboard;
               )) begin
             result.flushed[queue] = 1'b1;
             model.release_copy(result, queue);
+
+            // the copy may never have been made, since its budget may have refused it or the
+            // frame may have taken an epoch without it
+            if (result.copy_maybe.exists(queue) || !named_by_every_outcome(result, queue))
+              flushed_maybe[longint'(id) * NumQueues + queue] = 1'b1;
             if (result.copy_maybe.exists(queue)) begin
               result.copy_maybe.delete(queue);
               result.copies_left++;
@@ -954,6 +974,12 @@ class lub_scoreboard;
         queues[queue].enq_frames++;
         queues[queue].deq_frames++;
         if (outcome.entry.kind == KIND_UNICAST) queues[queue].enq_bytes += result.length;
+
+        // a copy that may not have been made counts in its queue either way
+        if (flushed_maybe.exists(longint'(id) * NumQueues + queue)) begin
+          queues[queue].either_frames++;
+          if (outcome.entry.kind == KIND_UNICAST) queues[queue].either_bytes += result.length;
+        end
       end
 
       // a multicast frame counts its bytes once, in the queue it is charged to
