@@ -468,12 +468,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The admission proofs are bounded to 6 and 8 cycles at full size, and proved by induction only at a small size with one port per direction and one held cell per direction, both with the partition carve abstracted, so partition changes are not proved. The shared and pool counts are not proved.
      - Runs to 8 and 10 cycles at full size were stopped undecided after 10 to 15 minutes, and the counts by induction were stopped undecided after 2 to 5 minutes when proved together or with two held cells per direction. The carve walk is not yet in the harness.
    * - \-
-     - A port or queue disabled while a remap hold stands keeps the frames and copies parked for it on the hold until the hold is released, so after the wait its COPY_USED can read above zero and FREE_CELLS below 16,384. No test covers it.
-     - Found by a review of the specification, whose flush takes the lists of the queues while parked frames wait on the side lists of their hold. Not yet checked against the design.
-   * - \-
-     - One commit that removes a flow entry and stages a PCP entry of the same port is accepted, so the flow's newer frames can reach the new fallback ahead of its older frames. No test covers it.
-     - The refusal of a PCP entry over a flow hold covers holds of earlier commits only.
-   * - \-
      - The fences of a hold count the frames of every flow in its old queues, so a lossless flow can stay parked for tens of thousands of cycles behind lossy frames of other flows, beyond its residence bound.
      - The residence bound is stated without a remap hold on the frame's flow. Fences per flow are not built.
    * - \-
@@ -483,5 +477,5 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - No test drives eight lossless multicast copies while the uplink reads the same bank, so the allowance of the downlink residence budget for retried copy reads is argued but not shown.
      - tx_dl_copies runs with the buffer taking every read, and mcast_residence_8 does not aim uplink reads at the copies' bank.
    * - \-
-     - The reference model counts against REMAP_FULL only the holds of the new commit, not those still standing from earlier commits.
-     - The model does not yet track free holds across commits.
+     - For a log row of a flow that has no entry in either bank (a flow entry staged and removed again before the commit), the reference model gives a hold only when the port's PCP entries name one destination, where the specification treats the row as a removal with one hold for each destination.
+     - The model keeps the older rule for that case. No test stages and removes a flow entry in one log.
