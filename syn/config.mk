@@ -26,3 +26,12 @@ export SKIP_INCREMENTAL_REPAIR ?= 1
 
 # macro pins on the M4 and M5 tracks
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_align.tcl
+
+# Of the 210 pins of fakeregfile_128x64, 52 face one of the macro's own M4 power straps 0.024 um away
+# (131 of the 523 of fakeram7_256x256), where M4 keeps 0.072 um from wide metal. The rounds of the
+# router leave thousands of faults at these pins, and the exact solver at the end of the route clears
+# most of them, so the rounds are held to eight on the units built from these macros.
+MACRO_PIN_UNITS = lub_cls lub_alloc lub_buf lub_qm
+ifneq ($(filter $(DESIGN_NAME),$(MACRO_PIN_UNITS)),)
+export DETAILED_ROUTE_END_ITERATION = 8
+endif

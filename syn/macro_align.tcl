@@ -1,7 +1,9 @@
 # The register-file and RAM macros have their pins on M4 along one edge, on a pitch of three M4
-# tracks. Each placed macro keeps its orientation and is moved by less than one track, so that
-# every pin centre lies on an M4 track and on an M5 track, where the router reaches it without
-# jogs.
+# tracks. On fakeregfile_128x64 and fakeram7_256x256 the M4 power straps begin one spacing inside
+# the pins, and a via centred on a pin reaches past it to within 0.013 um of a strap. Each placed
+# macro is therefore moved by less than one track until its pin edge lies on an M5 track and every
+# pin centre on an M4 track, so that vias sit on the macro edge with their M4 enclosure inside the
+# pin.
 set block [ord::get_db_block]
 
 proc track_pattern {block layer_name axis} {
@@ -33,7 +35,14 @@ foreach inst [$block getInsts] {
   if {$pin_box eq ""} {
     continue
   }
-  set pin_x [expr {([$pin_box xMin] + [$pin_box xMax]) / 2}]
+
+  # pin edge on the macro boundary
+  set inst_box [$inst getBBox]
+  if {[$pin_box xMax] == [$inst_box xMax]} {
+    set pin_x [$pin_box xMax]
+  } else {
+    set pin_x [$pin_box xMin]
+  }
   set pin_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
   lassign [$inst getLocation] x y
 
