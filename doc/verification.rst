@@ -407,14 +407,23 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
      - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
    * - \-
-     - The layout of lub_cls (make pnr) does not route: the router still had 2,798 faults after 11 rounds, 2,289 of them metal spacing on M4, the pin layer of the register-file macros, with the macro pins on tracks. By global-route estimates it misses WC setup by 2.9 ps, WC hold by 56.8 ps on paths from input ports after 13,394 hold buffers, and BC hold by 134.4 ps on output ports.
-     - Pin access and congestion around the register-file macros, which the macro placer sets back to back. One full attempt was made with the present settings; the run was stopped in routing for lack of time.
+     - The layout of lub_cls (make pnr-lub_cls) ends with 25 routing faults on M5 and V4, four of its nets touch others, and the extraction refuses it, so its slacks come from parasitics estimated on the placement. It misses WC setup by 1.7 ps on an output, WC hold by 35.1 ps at the first lookup stage and BC hold by 116.2 ps on its outputs.
+     - 52 of the 210 pins of the platform's fakeregfile_128x64 abstract face its own M4 power straps 0.024 um away, where M4 keeps 0.072 um from wide metal. Eight rounds of the router left 2,839 faults, 2,168 of them at these pins, and its exact solver cleared all but 25. No further routing call was run.
    * - \-
-     - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 65.6 ps) and input ports are padded for WC hold beyond need.
-     - The router gives a virtual clock one latency across corners, and the constraints cannot set one per corner.
+     - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 57.0 ps, lub_tx by 110.1 ps, lub_cls by 116.2 ps) and input ports are padded for WC hold beyond need.
+     - The router gives a virtual clock one latency across the corners of one mode, and an SDC file cannot set one per corner. A mode for each corner would give each its own, but the flow scripts define both corners in one mode, and this was not tried.
    * - \-
-     - Only lub_sched, lub_rx, lub_cls and lub_alloc have been laid out (make pnr), and lub_alloc does not route: 16,012 faults after six rounds, 13,478 of them metal spacing on M4 around its 128 register-file macros. lub_tx, lub_adm, lub_merge, lub_buf, lub_recfg, lub_csr and lub_qm have not been laid out.
-     - The same pin access fault as in lub_cls. A layout takes tens of minutes per unit, and there was no time for the others.
+     - The layout of lub_alloc (make pnr-lub_alloc) does not route: 3,947 faults after four rounds and the exact solver, 2,194 of them cut spacing on V4 at the pins of its 128 register-file macros, and some nets unrouted. By global-route estimates it misses WC hold by 12.1 ps at the bank-read register and BC hold by 8.7 ps at the macros' read-address pins.
+     - The macros have the pin fault of lub_cls, and the router names wires over the macros and the supply straps across the channels between them. Two layouts were made, and wider channels or a macro placement that lets buses go round were not tried.
+   * - \-
+     - Only lub_sched, lub_rx, lub_tx, lub_cls and lub_alloc have been laid out (make pnr). lub_adm, lub_merge and lub_csr have not.
+     - On three cores lub_tx took 10 minutes and lub_cls about 35, and the units of over 100,000 cells were not started for lack of time.
+   * - \-
+     - The layout of lub_recfg (make pnr-lub_recfg) stops at pin placement: its 12,662 ports outnumber the 11,676 places on every second track of the die edge at 30 % utilization.
+     - Placing the pins on every track (the flow's PLACE_PINS_ARGS) or a lower utilization for this unit was not tried.
+   * - \-
+     - lub_buf (130,682 cells, 256 RAM macros) cannot be laid out at a reduced size without a change to the design, and lub_qm (48,612 cells, 640 register-file macros) has not been laid out at a reduced size.
+     - The cell and bank counts of lub_buf come from the package, not from parameters. lub_qm can be built with fewer cells (parameter CELLS), and the RAM abstracts of both have the pin fault of lub_cls.
    * - \-
      - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
