@@ -22,6 +22,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.60
+
+# units with more ports than every second M4 and M5 track of the die edge has places for
+PIN_DENSE_UNITS = lub_adm lub_recfg
+ifneq ($(filter $(DESIGN_NAME),$(PIN_DENSE_UNITS)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 export SKIP_INCREMENTAL_REPAIR ?= 1
 
 # macro pins on the M4 and M5 tracks
