@@ -420,7 +420,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision f2e2606): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
      - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
    * - \-
      - The layout of lub_cls (make pnr-lub_cls) ends with 25 routing faults on M5 and V4, four of its nets touch others, and the extraction refuses it, so its slacks come from parasitics estimated on the placement. It misses WC setup by 1.7 ps on an output, WC hold by 35.1 ps at the first lookup stage and BC hold by 116.2 ps on its outputs.
