@@ -351,7 +351,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-With the present reference model and design, the 52 top-level tests and the unit tests recfg_holds, sched_drr and sched_drr_no_shaper, which the same name filter selects, were run together on the simulator, four at a time on eight cores, and all passed in about eight minutes. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each, and the others between 1 and 30 seconds. On Verilator, mcast_drain_loaded failed the assertion FlushHeld of the flush unit when a downlink flush waited one cycle behind an enqueue. Verilator 5.052 kept a single $past register for the two copies of that assertion in the unit's loop over the directions, so the downlink queue was compared with the last uplink one. A trace of the unit's registers around the failure showed the flush held, with its queue unchanged, for as long as ready was low. The assertion is now stated on the unit's ports, whose indexed names Verilator keeps apart. Past that point the test failed on Verilator at its final check, with ENQ_FRAMES and DEQ_FRAMES of queue 42 one below the expected count. A multicast frame whose first beat came five cycles after the drain had begun to flush the queues of RU port 5 had taken the new epoch, in which that port is disabled, and so had no copy there, while the scoreboard had counted a flushed copy of it. The scoreboard now follows the rule on flushed copies given above, and mcast_drain_loaded passes on Verilator and on the simulator. The other unit, RAM wrapper and formal harness tests use neither the model nor the top-level testbench and were not run again. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. In a clean-clone CI run of the integrated design make coverage failed only because recfg_pcp_over_flow_hold did not finish within 300 s under Verilator. The next run of make coverage, which left that test out, passed with 98.6 % of the RTL's lines, 97.9 % of its branches and 123 of 126 cover points. The test had stalled in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, while the background load went on drawing frames through the constraint solver. The test now polls that condition once a cycle, and passes on Verilator in about 35 s of run time and on the simulator. make coverage has not been run again since.
+A clean-clone run of ``.ci/run`` on eight cores, on the design, model and tests of this revision before the two corrections below, passed make lint on both builds, all 114 tests of make test on the simulator, make elab on both builds and all 36 proofs of make formal (831 s with two at a time). Its make coverage run had every test passing and reached 97.6 % of the RTL's lines, 97.9 % of its branches and 126 of 126 cover points, and failed because four exclusions still named the text of the partition carve from before admission took its sizes as parameters. Its make mutants killed, waived or proved equivalent 33 rows and stopped on m006, whose old text now stands on two lines of the carve. The exclusions and the line of m006 were corrected, m006 applied alone on a copy is killed by adm_smoke, and make coverage run again on eight cores (1,259 s, 4,881 s of processor time) passed with 98.6 % of the lines, 97.9 % of the branches and 126 of 126 cover points. The whole run took 47 minutes with 163 minutes of processor time. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each on the simulator, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. Under Verilator, mcast_drain_loaded and drain_with_standing_hold had failed the assertion FlushHeld of the flush unit because Verilator 5.052 kept one ``$past`` register for the two copies of that assertion in the unit's loop over the directions (see Known issues). A trace of the unit's registers showed the flush held with its queue unchanged for as long as ready was low, and the assertion is now stated on the unit's indexed ports. mcast_drain_loaded then failed its final count on Verilator, by one frame that took the new epoch five cycles after the drain began to flush RU port 5 and so had no copy there, and the scoreboard now follows the rule on flushed copies given above. recfg_pcp_over_flow_hold had stalled under Verilator in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, and now polls that condition once a cycle. The three pass on Verilator and on the simulator.
 
 In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
@@ -444,10 +444,10 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
    * - \-
-     - The time of make coverage and of make ci on two cores is not shown. In a clean-clone CI run on eight cores make coverage took 1,373 s with 4,711 s of processor time, which on two cores is about 40 minutes.
-     - Only eight-core runs were made. The builds of the top-level testbench under Verilator take about half of it.
+     - The time of make ci on two cores is not measured. In a clean-clone run on eight cores it took 47 minutes with 163 minutes of processor time, of which make coverage took 21 minutes with 81 minutes of processor time, so two cores would take about 85 to 100 minutes.
+     - Only eight-core runs were made. The Verilator builds of the top-level testbench take about a third of make coverage.
    * - \-
-     - In the last make coverage run (COVERAGE_JOBS=3 on a loaded machine, 2,967 s) the lines reached 98.6 %, the branches 98.0 % and the cover points 126 of 126, and the target failed only because cov_abort_load and lean_cov_abort_load, in a longer form than the present one, passed the runner's 300 s limit. The present cov_abort_load, built and run alone for coverage (94 s) and merged with that run, hit no further point. Unhit in rtl/ remain the read arms of FLOW_ETHERTYPE, LOSSLESS_CLASSES, HIST_BIN_WIDTH, IRQ_ENABLE, STAGE_KEY and STAGE_DEST and the default of one case in lub_csr_regs, the lean outcomes of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
+     - In the last make coverage run (98.6 % of lines, 97.9 % of branches, 126 of 126 cover points) Unhit in rtl/ remain the read arms of FLOW_ETHERTYPE, LOSSLESS_CLASSES, HIST_BIN_WIDTH, IRQ_ENABLE, STAGE_KEY and STAGE_DEST and the default of one case in lub_csr_regs, the lean outcomes of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
      - cov_csr writes each of those global registers with partial strobes and reads it back, and lean_cov_csr writes the shaper and copy registers in the lean build, so why those points stay unhit has not been traced from the ports. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
    * - \-
      - Verilator 5.052 keeps one register for the ``$past`` of matching arguments in the copies of a generate loop, so an assertion on ``$past`` or ``$stable`` of a signal declared inside the loop checks the wrong copy under Verilator. FlushHeld of the flush unit was affected and is written on the indexed ports.
