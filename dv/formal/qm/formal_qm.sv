@@ -13,10 +13,16 @@ module formal_qm
     parameter int unsigned POP_RUN = 0,
     parameter int unsigned WALK_GAP = 9,
     parameter int unsigned DISCARD_BOUND = 48,
-    // remap hold 0 for one flow of port 0, which moves between two queues at each commit
+    // remap holds for one flow of port 0, which moves between queues at each commit
     parameter bit HOLD_EN = 1'b0,
+    // a flow hold (0), a PCP hold (1), or a flow entry removed and added back in turn (2)
+    parameter int unsigned HOLD_KIND = 0,
+    // the epoch at reset; an odd one starts kind 2 with the entry removed
+    parameter int unsigned EPOCH_START = 0,
     parameter int unsigned OLD_QUEUE = 0,
     parameter int unsigned NEW_QUEUE = 1,
+    parameter int unsigned SPLIT_QUEUE = 2,
+    localparam int unsigned HOLDS = (HOLD_KIND == 2) ? 2 : 1,
     localparam int unsigned NQ = NUM_OUT * NUM_PRIOS,
     localparam int unsigned LQ_W = $clog2(NQ),
     localparam int unsigned ADDR_W = $clog2(CELLS),
@@ -49,9 +55,11 @@ module formal_qm
     input logic              flow_track_i,
     // remap hold: frames of the held flow, commit, release at the fences, end
     input logic              ev_flow_i,
+    input logic              ev_hit_i,
+    input logic [PRIO_W-1:0] ev_pcp_i,
     input logic              commit_i,
-    input logic              release_i,
-    input logic              end_i
+    input logic [ HOLDS-1:0] release_i,
+    input logic [ HOLDS-1:0] end_i
 );
 
   localparam logic [2:0] CELL_FREE = 3'd0;
@@ -62,6 +70,15 @@ module formal_qm
   localparam logic [2:0] CELL_DISCARDING = 3'd5;
   localparam logic [2:0] CELL_PARKED = 3'd6;
   localparam logic [FLOW_ID_W-1:0] FLOW_HELD = FLOW_ID_W'(1);
+
+  // hold kinds
+  localparam int unsigned KIND_PCP = 1;
+  localparam int unsigned KIND_REMOVAL = 2;
+
+  // the PCP of a PCP hold, and the PCP sets of the two holds of a removal
+  localparam logic [PRIO_W-1:0] PCP_HELD = PRIO_W'(5);
+  localparam logic [NUM_PRIOS-1:0] SET_LOW = NUM_PRIOS'(8'h0f);
+  localparam logic [NUM_PRIOS-1:0] SET_HIGH = ~SET_LOW;
 
   localparam int unsigned GAP_W = $clog2(WALK_GAP + 1);
 
@@ -111,6 +128,8 @@ module formal_qm
   logic         [      CELLS-1:0]                    flow_d;
   logic         [      CELLS-1:0]                    last_q;
   logic         [      CELLS-1:0]                    last_d;
+  logic         [      CELLS-1:0]                    on_hold_q;
+  logic         [      CELLS-1:0]                    on_hold_d;
   logic         [      CELLS-1:0]                    returned_q;
   logic         [      CELLS-1:0]                    returned_d;
   logic         [      CELLS-1:0][FRAME_CELLS_W-1:0] size_q;
@@ -125,28 +144,36 @@ module formal_qm
   logic         [            1:0][FRAME_CELLS_W-1:0] open_size_d;
   logic         [            1:0]                    open_flow_q;
   lub_epoch_t   [            1:0]                    open_epoch_q;
+  logic         [            1:0]                    open_hit_q;
+  logic         [            1:0][       PRIO_W-1:0] open_pcp_q;
 
-  // remap hold of the held flow; a frame of the flow goes to the queue of its epoch's parity
+  // remap holds of the held flow; a frame of the flow goes to the queue of its epoch's parity
   logic                                              commit;
-  logic                                              fence_release;
-  logic                                              hold_end;
+  logic         [      HOLDS-1:0]                    fence_release;
+  logic         [      HOLDS-1:0]                    hold_end;
   lub_epoch_t                                        epoch_q;
-  logic                                              hold_valid_q;
-  logic                                              released_q;
-  logic                                              appended_q;
+  logic         [      HOLDS-1:0]                    hold_valid_q;
+  logic         [      HOLDS-1:0]                    released_q;
+  logic         [      HOLDS-1:0]                    appended_q;
   logic                                              drained_q;
   logic                                              old_end_q;
   logic                                              drain_fenced_q;
   logic                                              parked_last_q;
+  logic                                              parked_hold_q;
   logic         [      CELLS-1:0]                    fenced_q;
   logic         [      CELLS-1:0]                    fenced_d;
   logic         [       LQ_W-1:0]                    hold_old_queue;
-  logic         [       LQ_W-1:0]                    hold_new_queue;
+  logic         [      HOLDS-1:0][         LQ_W-1:0] hold_new_queue;
+  logic         [         NQ-1:0]                    old_queues;
   logic                                              ev_flow;
+  logic                                              ev_hit;
+  logic         [     PRIO_W-1:0]                    ev_pcp;
   lub_epoch_t                                        ev_epoch;
   logic                                              ev_new;
-  logic                                              append_seen;
+  logic         [       LQ_W-1:0]                    ev_flow_queue;
+  logic         [      HOLDS-1:0]                    append_seen;
   logic                                              drain_now;
+  logic                                              park_hold;
   logic                                              park_now;
   logic         [            1:0]                    open_old;
 
@@ -197,31 +224,83 @@ module formal_qm
       ev.hdr.flow_valid = 1'b1;
       ev.hdr.flow_id    = ev_flow ? FLOW_HELD : '0;
       ev.res.flow_hit   = 1'b1;
-      hold[0].valid     = hold_valid_q;
-      hold[0].key       = flow_key(lub_port_t'(0), FLOW_HELD);
-      hold[0].epoch     = epoch_q;
-      hold[0].new_queue = lub_queue_t'(QUEUE_BASE) + lub_queue_t'(hold_new_queue);
-      hold[0].pcp_set   = '1;
-      hold_release[0]   = fence_release;
+      if (HOLD_KIND == KIND_PCP) begin
+        // every frame carries the flow identifier that equals the key of the PCP hold
+        ev.hdr.flow_id  = FLOW_ID_W'(PCP_HELD);
+        ev.hdr.pcp      = ev_pcp;
+        ev.res.flow_hit = ev_hit;
+      end
+      if (HOLD_KIND == KIND_REMOVAL) begin
+        ev.hdr.pcp      = ev_pcp;
+        ev.res.flow_hit = ev_hit;
+      end
+      for (int h = 0; h < int'(HOLDS); h++) begin
+        hold[h].valid     = hold_valid_q[h];
+        hold[h].key       = flow_key(lub_port_t'(0), FLOW_HELD);
+        hold[h].epoch     = epoch_q;
+        hold[h].new_queue = lub_queue_t'(QUEUE_BASE) + lub_queue_t'(hold_new_queue[h]);
+        hold[h].pcp_set   = '1;
+        hold_release[h]   = fence_release[h];
+      end
+      if (HOLD_KIND == KIND_PCP) begin
+        hold[0].pcp_hold = 1'b1;
+        hold[0].key      = flow_key(lub_port_t'(0), FLOW_ID_W'(PCP_HELD));
+      end
+      // a removal gives one hold for each destination of the port's PCP entries
+      if ((HOLD_KIND == KIND_REMOVAL) && epoch_q[0]) begin
+        hold[0].pcp_set = SET_LOW;
+        hold[HOLDS-1].pcp_set = SET_HIGH;
+      end
     end
   end
 
   // the held flow, its epochs and its hold
   always_comb begin
-    commit         = HOLD_EN && commit_i;
-    fence_release  = HOLD_EN && release_i;
-    hold_end       = HOLD_EN && end_i;
-    hold_new_queue = epoch_q[0] ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE);
-    hold_old_queue = epoch_q[0] ? LQ_W'(OLD_QUEUE) : LQ_W'(NEW_QUEUE);
-    ev_flow        = HOLD_EN && !ev_port_i && (ev_first_i ? ev_flow_i : open_flow_q[0]);
-    ev_epoch       = ev_first_i ? epoch_q : open_epoch_q[ev_port_i];
-    ev_new         = !epoch_before(ev_epoch, epoch_q);
-    append_seen    = HOLD_EN && u_qm.release_hold && (u_qm.release_idx == '0);
+    commit            = HOLD_EN && commit_i;
+    fence_release     = HOLD_EN ? release_i : '0;
+    hold_end          = HOLD_EN ? end_i : '0;
+    hold_new_queue[0] = epoch_q[0] ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE);
+    hold_old_queue    = epoch_q[0] ? LQ_W'(OLD_QUEUE) : LQ_W'(NEW_QUEUE);
+    ev_hit            = ev_first_i ? ev_hit_i : open_hit_q[ev_port_i];
+    ev_pcp            = ev_first_i ? ev_pcp_i : open_pcp_q[ev_port_i];
+    ev_flow           = HOLD_EN && !ev_port_i && (ev_first_i ? ev_flow_i : open_flow_q[0]);
+    ev_epoch          = ev_first_i ? epoch_q : open_epoch_q[ev_port_i];
+    ev_new            = !epoch_before(ev_epoch, epoch_q);
+    ev_flow_queue     = ev_epoch[0] ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE);
+    for (int q = 0; q < int'(NQ); q++) begin
+      old_queues[q] = (LQ_W'(q) == hold_old_queue);
+    end
+
+    // the held flow of a PCP hold is every frame of its port and PCP that misses the table
+    if (HOLD_KIND == KIND_PCP) begin
+      ev_flow = HOLD_EN && !ev_port_i && !ev_hit && (ev_pcp == PCP_HELD);
+    end
+
+    // the held flow misses the table in the odd epochs, where the high PCPs take the split queue
+    if (HOLD_KIND == KIND_REMOVAL) begin
+      hold_new_queue[HOLDS-1] = epoch_q[0] ? LQ_W'(SPLIT_QUEUE) : LQ_W'(OLD_QUEUE);
+      if (ev_flow) begin
+        ev_hit = !ev_epoch[0];
+      end
+      if (ev_epoch[0] && ev_pcp[PRIO_W-1]) begin
+        ev_flow_queue = LQ_W'(SPLIT_QUEUE);
+      end
+      for (int q = 0; q < int'(NQ); q++) begin
+        old_queues[q] = epoch_q[0] ? (q == int'(OLD_QUEUE))
+            : ((q == int'(NEW_QUEUE)) || (q == int'(SPLIT_QUEUE)));
+      end
+    end
+
+    for (int h = 0; h < int'(HOLDS); h++) begin
+      append_seen[h] = HOLD_EN && u_qm.release_hold && (u_qm.release_idx == HOLD_W'(h));
+    end
     for (int p = 0; p < 2; p++) begin
       open_old[p] = open_q[p] && epoch_before(open_epoch_q[p], epoch_q);
     end
-    drain_now = hold_valid_q && !drained_q && (open_old == '0) && !old_end_q;
-    park_now  = frame_end && ev_flow && ev_new && hold_valid_q && !appended_q && !append_seen;
+    drain_now = (hold_valid_q != '0) && !drained_q && (open_old == '0) && !old_end_q;
+    park_hold = (HOLD_KIND == KIND_REMOVAL) && epoch_q[0] && ev_pcp[PRIO_W-1];
+    park_now  = frame_end && ev_flow && ev_new && hold_valid_q[park_hold]
+        && !appended_q[park_hold] && !append_seen[park_hold];
   end
 
   lub_qm #(
@@ -313,6 +392,7 @@ module formal_qm
     port_d       = port_q;
     flow_d       = flow_q;
     last_d       = last_q;
+    on_hold_d    = on_hold_q;
     returned_d   = returned_q;
     open_d       = open_q;
     open_first_d = open_first_q;
@@ -375,13 +455,17 @@ module formal_qm
       end
     end
     for (int c = 0; c < int'(CELLS); c++) begin
-      if (append_seen && (state_q[c] == CELL_PARKED)) begin
-        state_d[c] = CELL_QUEUED;
+      for (int h = 0; h < int'(HOLDS); h++) begin
+        if (append_seen[h] && (state_q[c] == CELL_PARKED)
+            && ((HOLDS == 1) || (on_hold_q[c] == 1'(h)))) begin
+          state_d[c] = CELL_QUEUED;
+        end
       end
       if ((state_d[c] == CELL_ASSEMBLING) && (port_d[c] == ev_port_i)) begin
         if (frame_end) begin
-          state_d[c] = park_now ? CELL_PARKED : CELL_QUEUED;
-          queue_d[c] = ev_queue_i;
+          state_d[c]   = park_now ? CELL_PARKED : CELL_QUEUED;
+          queue_d[c]   = ev_queue_i;
+          on_hold_d[c] = park_hold;
         end
         if (ev_valid_i && ev_abort_i) begin
           state_d[c] = CELL_DISCARDING;
@@ -398,7 +482,8 @@ module formal_qm
     for (int c = 0; c < int'(CELLS); c++) begin
       fenced_d[c] = fenced_q[c];
       if (drain_now) begin
-        fenced_d[c] = (state_q[c] == CELL_QUEUED) && (queue_q[c] == hold_old_queue);
+        fenced_d[c] = (state_q[c] == CELL_QUEUED) && ((HOLD_KIND == KIND_REMOVAL)
+            ? old_queues[queue_q[c]] : (queue_q[c] == hold_old_queue));
       end
       fenced_d[c] &= (state_d[c] == CELL_QUEUED);
     end
@@ -406,38 +491,38 @@ module formal_qm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q        <= '0;
-      hold_valid_q   <= 1'b0;
-      released_q     <= 1'b0;
-      appended_q     <= 1'b0;
+      epoch_q        <= lub_epoch_t'(EPOCH_START);
+      hold_valid_q   <= '0;
+      released_q     <= '0;
+      appended_q     <= '0;
       drained_q      <= 1'b0;
       old_end_q      <= 1'b0;
       fenced_q       <= '0;
       drain_fenced_q <= 1'b0;
       parked_last_q  <= 1'b0;
+      parked_hold_q  <= 1'b0;
     end else begin
       old_end_q <= ev_valid_i && (ev_last_i || ev_abort_i) && !ev_new;
       parked_last_q <= park_now;
+      parked_hold_q <= park_hold;
       fenced_q <= fenced_d;
       if (drain_now) begin
         drained_q      <= 1'b1;
         drain_fenced_q <= (fenced_d != '0);
       end
-      if (fence_release) begin
-        released_q <= 1'b1;
-      end
-      if (append_seen) begin
-        appended_q <= 1'b1;
-      end
-      if (hold_end) begin
-        hold_valid_q <= 1'b0;
-      end
+      released_q   <= released_q | fence_release;
+      appended_q   <= appended_q | append_seen;
+      hold_valid_q <= hold_valid_q & ~hold_end;
       if (commit) begin
         epoch_q      <= epoch_q + 1'b1;
-        hold_valid_q <= 1'b1;
-        released_q   <= 1'b0;
-        appended_q   <= 1'b0;
+        hold_valid_q <= '1;
+        released_q   <= '0;
+        appended_q   <= '0;
         drained_q    <= 1'b0;
+        // a removal gives two holds, adding the entry back one
+        if (HOLD_KIND == KIND_REMOVAL) begin
+          hold_valid_q[HOLDS-1] <= !epoch_q[0];
+        end
       end
     end
   end
@@ -446,6 +531,8 @@ module formal_qm
     if (cell_write && ev_first_i) begin
       open_flow_q[ev_port_i]  <= ev_flow;
       open_epoch_q[ev_port_i] <= ev_epoch;
+      open_hit_q[ev_port_i]   <= ev_hit_i;
+      open_pcp_q[ev_port_i]   <= ev_pcp_i;
     end
   end
 
@@ -470,6 +557,7 @@ module formal_qm
     port_q       <= port_d;
     flow_q       <= flow_d;
     last_q       <= last_d;
+    on_hold_q    <= on_hold_d;
     open_first_q <= open_first_d;
     open_size_q  <= open_size_d;
     size_q       <= size_d;
@@ -519,14 +607,18 @@ module formal_qm
   end
 
   // two frames of the held flow, in arrival order
-  logic              flow_a_q;
-  logic              flow_b_q;
-  logic [ADDR_W-1:0] flow_a_first_q;
-  logic [ADDR_W-1:0] flow_b_first_q;
-  logic [  LQ_W-1:0] flow_b_queue_q;
-  logic              flow_a_waiting;
-  logic              flow_b_waiting;
-  logic              flow_b_at_head;
+  logic                    flow_a_q;
+  logic                    flow_b_q;
+  logic       [ADDR_W-1:0] flow_a_first_q;
+  logic       [ADDR_W-1:0] flow_b_first_q;
+  logic       [  LQ_W-1:0] flow_b_queue_q;
+  logic       [  LQ_W-1:0] flow_a_queue_q;
+  lub_epoch_t              flow_a_epoch_q;
+  lub_epoch_t              flow_b_epoch_q;
+  logic                    flow_split;
+  logic                    flow_a_waiting;
+  logic                    flow_b_waiting;
+  logic                    flow_b_at_head;
 
   assign flow_a_waiting = ((state_q[flow_a_first_q] == CELL_QUEUED)
       || (state_q[flow_a_first_q] == CELL_PARKED)) && (frame_q[flow_a_first_q] == flow_a_first_q);
@@ -554,12 +646,19 @@ module formal_qm
   always_ff @(posedge clk_i) begin
     if (frame_end && ev_flow && flow_track_i && !flow_a_q) begin
       flow_a_first_q <= end_first;
+      flow_a_queue_q <= ev_queue_i;
+      flow_a_epoch_q <= ev_epoch;
     end
     if (frame_end && ev_flow && flow_track_i && flow_a_q && !flow_b_q) begin
       flow_b_first_q <= end_first;
       flow_b_queue_q <= ev_queue_i;
+      flow_b_epoch_q <= ev_epoch;
     end
   end
+
+  // frames of one epoch that their PCPs send to two queues keep no order between them
+  assign flow_split = (HOLD_KIND == KIND_REMOVAL) && (flow_a_epoch_q == flow_b_epoch_q)
+      && (flow_a_queue_q != flow_b_queue_q);
 
   // cycles in a row without a walker free while cells wait for one
   logic [GAP_W-1:0] gap_q;
@@ -624,11 +723,15 @@ module formal_qm
       && !(rel_valid_i && rel_selected && (rel_slot == ret_slot_i)) && (32'(returns_out) < RETURNS));
   assign env_flush = (!flush_valid_i || (32'(flush_queue_i) < QUEUES))
       && (!flush_wait_q || (flush_valid_i && (flush_queue_i == flush_wait_queue_q)));
-  assign env_hold = (!commit || !hold_valid_q)
-      && (!fence_release || (hold_valid_q && drained_q && !released_q && (fenced_q == '0)))
-      && (!hold_end || (hold_valid_q && appended_q && !hold_parked[0]))
-      && (!(frame_end && ev_flow)
-      || (ev_queue_i == (ev_epoch[0] ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE))));
+  always_comb begin
+    env_hold = (!commit || (hold_valid_q == '0))
+        && (!(frame_end && ev_flow) || (ev_queue_i == ev_flow_queue));
+    for (int h = 0; h < int'(HOLDS); h++) begin
+      env_hold &= (!fence_release[h]
+          || (hold_valid_q[h] && drained_q && !released_q[h] && (fenced_q == '0)))
+          && (!hold_end[h] || (hold_valid_q[h] && appended_q[h] && !hold_parked[h]));
+    end
+  end
 
   // properties
   logic prop_free_released;
@@ -647,10 +750,11 @@ module formal_qm
   logic prop_park;
   logic prop_append;
   logic prop_hold_state;
-  lub_cnt_t parked_frames;
-  lub_ptr_t side_head;
-  lub_ptr_t side_tail;
-  lub_cnt_t side_frames;
+  lub_cnt_t [HOLDS-1:0] parked_frames;
+  lub_ptr_t [HOLDS-1:0] side_head;
+  lub_ptr_t [HOLDS-1:0] side_tail;
+  lub_cnt_t [HOLDS-1:0] side_frames;
+  logic [CELLS-1:0] in_old_queue;
 
   always_comb begin
     prop_free_released = !free_valid[0]
@@ -673,21 +777,31 @@ module formal_qm
     prop_walk_gap = (32'(gap_q) < WALK_GAP);
     prop_link_write = (2'(u_qm.queue_link_wr) + 2'(u_qm.walk_link_wr) + 2'(u_qm.park_link_wr)) <= 2'd1;
     prop_frame_read = !(u_qm.queue_rd && u_qm.walk_rd);
-    side_head = u_qm.u_holds.side_head_q[0];
-    side_tail = u_qm.u_holds.side_tail_q[0];
-    side_frames = u_qm.u_holds.side_frames_q[0];
-    parked_frames = '0;
-    for (int c = 0; c < int'(CELLS); c++) begin
-      parked_frames += lub_cnt_t'((state_q[c] == CELL_PARKED) && (frame_q[c] == ADDR_W'(c)));
+    prop_side_count = 1'b1;
+    prop_side = 1'b1;
+    for (int h = 0; h < int'(HOLDS); h++) begin
+      logic [ADDR_W-1:0] head_cell;
+      logic [ADDR_W-1:0] tail_cell;
+      side_head[h] = u_qm.u_holds.side_head_q[h];
+      side_tail[h] = u_qm.u_holds.side_tail_q[h];
+      side_frames[h] = u_qm.u_holds.side_frames_q[h];
+      head_cell = side_head[h][ADDR_W-1:0];
+      tail_cell = side_tail[h][ADDR_W-1:0];
+      parked_frames[h] = '0;
+      for (int c = 0; c < int'(CELLS); c++) begin
+        parked_frames[h] += lub_cnt_t'((state_q[c] == CELL_PARKED) && (frame_q[c] == ADDR_W'(c))
+            && ((HOLDS == 1) || (on_hold_q[c] == 1'(h))));
+      end
+      prop_side_count &= !HOLD_EN || (parked_frames[h] == side_frames[h]
+          + lub_cnt_t'(u_qm.u_holds.park_frame && (u_qm.u_holds.park_idx == HOLD_W'(h))));
+      prop_side &= !HOLD_EN || (side_frames[h] == '0)
+          || ((32'(side_head[h]) < CELLS) && (32'(side_tail[h]) < CELLS)
+          && (state_q[head_cell] == CELL_PARKED) && (frame_q[head_cell] == head_cell)
+          && (state_q[tail_cell] == CELL_PARKED) && (frame_q[tail_cell] == tail_cell)
+          && ((HOLDS == 1)
+          || ((on_hold_q[head_cell] == 1'(h)) && (on_hold_q[tail_cell] == 1'(h)))));
     end
-    prop_side_count = !HOLD_EN || (parked_frames == side_frames
-        + lub_cnt_t'(u_qm.u_holds.park_frame && (u_qm.u_holds.park_idx == '0)));
-    prop_side = prop_side_count && (!HOLD_EN || (side_frames == '0)
-        || ((32'(side_head) < CELLS) && (32'(side_tail) < CELLS)
-        && (state_q[side_head[ADDR_W-1:0]] == CELL_PARKED)
-        && (frame_q[side_head[ADDR_W-1:0]] == side_head[ADDR_W-1:0])
-        && (state_q[side_tail[ADDR_W-1:0]] == CELL_PARKED)
-        && (frame_q[side_tail[ADDR_W-1:0]] == side_tail[ADDR_W-1:0])));
+    prop_side &= prop_side_count;
     prop_open = 1'b1;
     for (int p = 0; p < 2; p++) begin
       if (open_q[p]) begin
@@ -701,20 +815,41 @@ module formal_qm
         prop_open &= open_q[port_q[c]] && (frame_q[c] == open_first_q[port_q[c]]);
       end
     end
-    prop_flow_order = !(flow_a_q && flow_a_waiting && flow_b_at_head);
-    // no frame of the held flow left in the old queue at an append
+    prop_flow_order = !(flow_a_q && flow_a_waiting && flow_b_at_head && !flow_split);
+    // no frame of the held flow left in an old queue at an append
     prop_append = 1'b1;
     for (int c = 0; c < int'(CELLS); c++) begin
-      prop_append &= !(HOLD_EN && append_seen && (side_frames != '0) && flow_q[c]
-          && (state_q[c] == CELL_QUEUED) && (queue_q[c] == hold_old_queue));
+      in_old_queue[c] = (HOLD_KIND == KIND_REMOVAL) ? old_queues[queue_q[c]]
+          : (queue_q[c] == hold_old_queue);
+      for (int h = 0; h < int'(HOLDS); h++) begin
+        prop_append &= !(HOLD_EN && append_seen[h] && (side_frames[h] != '0) && flow_q[c]
+            && (state_q[c] == CELL_QUEUED) && in_old_queue[c]);
+      end
     end
-    prop_park = !HOLD_EN || ((u_qm.u_holds.park_q == parked_last_q)
-        && (!u_qm.u_holds.park_q || (u_qm.u_holds.park_idx_q == '0)));
-    prop_hold_state = !HOLD_EN || ((!hold_valid_q || (u_qm.u_holds.released_q[0] == appended_q))
-        && (!appended_q || released_q) && (u_qm.u_holds.pending_q[NUM_HOLDS-1:1] == '0)
-        && (!u_qm.u_holds.pending_q[0] || (hold_valid_q && released_q && !appended_q))
+    prop_park = !HOLD_EN || ((u_qm.u_holds.park_q == parked_last_q) && (!u_qm.u_holds.park_q
+        || (u_qm.u_holds.park_idx_q == HOLD_W'((HOLDS == 1) ? 1'b0 : parked_hold_q))));
+    prop_hold_state = !HOLD_EN || ((u_qm.u_holds.pending_q[NUM_HOLDS-1:HOLDS] == '0)
         && (!u_qm.u_holds.append_q || u_qm.u_holds.pending_q[u_qm.u_holds.append_idx_q])
         && !(u_qm.u_holds.park_q && u_qm.u_holds.append_q));
+    for (int h = 0; h < int'(HOLDS); h++) begin
+      prop_hold_state &= !HOLD_EN
+          || ((!hold_valid_q[h] || (u_qm.u_holds.released_q[h] == appended_q[h]))
+          && (!appended_q[h] || released_q[h])
+          && (!u_qm.u_holds.pending_q[h] || (hold_valid_q[h] && released_q[h] && !appended_q[h])));
+    end
+    // the second hold of a removal stands only in the odd epochs, and a frame of the epoch
+    // before stays open only until the drain point, which the destinations of a removal rely on
+    if (HOLD_KIND == KIND_REMOVAL) begin
+      prop_hold_state &= !hold_valid_q[HOLDS-1] || epoch_q[0];
+      for (int h = 0; h < int'(HOLDS); h++) begin
+        prop_hold_state &= !released_q[h] || drained_q;
+      end
+      for (int p = 0; p < 2; p++) begin
+        prop_hold_state &= !open_q[p] || (open_epoch_q[p] == epoch_q)
+            || ((open_epoch_q[p] == lub_epoch_t'(epoch_q - 1'b1)) && !drained_q
+            && (hold_valid_q != '0));
+      end
+    end
   end
 
 `ifdef FORMAL
@@ -781,11 +916,20 @@ module formal_qm
       assert (prop_hold_state);
 `endif
 `ifdef CHECK_HOLD_COVER
-      cover (append_seen && (side_frames > 1));
-      cover (fence_release && drain_fenced_q);
+      cover (append_seen[0] && (side_frames[0] > 1));
+      cover (fence_release[0] && drain_fenced_q);
       cover (flow_a_q && flow_b_q && (state_q[flow_a_first_q] == CELL_QUEUED)
           && (state_q[flow_b_first_q] == CELL_PARKED));
-      cover (flow_b_at_head && (flow_b_queue_q == hold_new_queue) && appended_q && drain_fenced_q);
+      cover (flow_b_at_head && (flow_b_queue_q == hold_new_queue[0]) && appended_q[0]
+          && drain_fenced_q);
+`endif
+`ifdef CHECK_SPLIT_COVER
+      cover ((side_frames[0] != '0) && (side_frames[HOLDS-1] != '0) && (epoch_q[0]));
+      cover (append_seen[HOLDS-1] && (side_frames[HOLDS-1] != '0) && (epoch_q[0]));
+`endif
+`ifdef CHECK_RESTORE_COVER
+      cover (fence_release[0] && drain_fenced_q && !epoch_q[0]);
+      cover (append_seen[0] && (side_frames[0] != '0) && !epoch_q[0]);
 `endif
 `ifdef CHECK_COVER
       cover (free_valid[0]);

@@ -1,7 +1,8 @@
 module tb_formal_qm #(
-    parameter int unsigned CYCLES  = 20000,
-    parameter int unsigned POP_RUN = 0,
-    parameter bit          HOLD_EN = 1'b0
+    parameter int unsigned CYCLES    = 20000,
+    parameter int unsigned POP_RUN   = 0,
+    parameter bit          HOLD_EN   = 1'b0,
+    parameter int unsigned HOLD_KIND = 0
 );
   import lub_pkg::*;
 
@@ -17,6 +18,11 @@ module tb_formal_qm #(
   localparam logic [2:0] CELL_PARKED = 3'd6;
   localparam int unsigned OLD_QUEUE = 0;
   localparam int unsigned NEW_QUEUE = 1;
+  localparam int unsigned SPLIT_QUEUE = 2;
+  localparam int unsigned KIND_PCP = 1;
+  localparam int unsigned KIND_REMOVAL = 2;
+  localparam int unsigned HOLDS = (HOLD_KIND == KIND_REMOVAL) ? 2 : 1;
+  localparam logic [PRIO_W-1:0] PCP_HELD = PRIO_W'(5);
 
   logic              clk = 1'b0;
   logic              rst_n = 1'b0;
@@ -40,19 +46,22 @@ module tb_formal_qm #(
   logic              track = 1'b0;
   logic              flow_track = 1'b0;
   logic              ev_flow = 1'b0;
+  logic              ev_hit = 1'b0;
+  logic [PRIO_W-1:0] ev_pcp = '0;
   logic              commit = 1'b0;
-  logic              release_hold = 1'b0;
-  logic              end_hold = 1'b0;
+  logic [ HOLDS-1:0] release_hold = '0;
+  logic [ HOLDS-1:0] end_hold = '0;
 
   always #1 clk = !clk;
 
   formal_qm #(
-      .CELLS  (CELLS),
-      .QUEUES (QUEUES),
-      .SLOTS  (SLOTS),
+      .CELLS(CELLS),
+      .QUEUES(QUEUES),
+      .SLOTS(SLOTS),
       .RETURNS(RETURNS),
       .POP_RUN(POP_RUN),
-      .HOLD_EN(HOLD_EN)
+      .HOLD_EN(HOLD_EN),
+      .HOLD_KIND(HOLD_KIND)
   ) u_harness (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -76,6 +85,8 @@ module tb_formal_qm #(
       .track_i         (track),
       .flow_track_i    (flow_track),
       .ev_flow_i       (ev_flow),
+      .ev_hit_i        (ev_hit),
+      .ev_pcp_i        (ev_pcp),
       .commit_i        (commit),
       .release_i       (release_hold),
       .end_i           (end_hold)
@@ -94,6 +105,7 @@ module tb_formal_qm #(
   int unsigned commits;
   int unsigned appends;
   int unsigned held_pairs;
+  int unsigned split_parks;
 
   function automatic int pick_cell(logic [2:0] state);
     int count;
@@ -119,11 +131,15 @@ module tb_formal_qm #(
 
   // one cycle of stimulus, drawn from the state after the last edge
   task automatic drive(int unsigned load);
-    int   pick;
-    int   queue;
+    int pick;
+    int queue;
     logic rel_slot;
     logic pop_draw;
     logic ret_draw;
+    logic held;
+    logic flow_hit;
+    logic [PRIO_W-1:0] flow_pcp;
+    lub_epoch_t flow_epoch;
 
     ev_valid = 1'b0;
     ev_abort = 1'b0;
@@ -132,10 +148,25 @@ module tb_formal_qm #(
     ev_last  = 1'b0;
     ev_queue = LQ_W'($urandom_range(QUEUES - 1));
     ev_flow  = $urandom_range(99) < 50;
+    ev_hit   = 1'($urandom_range(1));
+    ev_pcp   = PRIO_W'($urandom_range(NUM_PRIOS - 1));
+    // frames that miss the table take the held PCP half of the time
+    if (HOLD_KIND == KIND_PCP && !ev_hit && $urandom_range(1)) begin
+      ev_pcp = PCP_HELD;
+    end
     // a frame of the held flow goes to the queue of its epoch
-    if (HOLD_EN && (ev_first ? (ev_flow && !ev_port) : u_harness.open_flow_q[ev_port])) begin
-      ev_queue = (ev_first ? u_harness.epoch_q[0] : u_harness.open_epoch_q[ev_port][0])
-          ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE);
+    flow_hit = ev_first ? ev_hit : u_harness.open_hit_q[ev_port];
+    flow_pcp = ev_first ? ev_pcp : u_harness.open_pcp_q[ev_port];
+    flow_epoch = ev_first ? u_harness.epoch_q : u_harness.open_epoch_q[ev_port];
+    held = ev_first ? (ev_flow && !ev_port) : u_harness.open_flow_q[ev_port];
+    if (HOLD_KIND == KIND_PCP) begin
+      held = !ev_port && !flow_hit && (flow_pcp == PCP_HELD);
+    end
+    if (HOLD_EN && held) begin
+      ev_queue = flow_epoch[0] ? LQ_W'(NEW_QUEUE) : LQ_W'(OLD_QUEUE);
+      if (HOLD_KIND == KIND_REMOVAL && flow_epoch[0] && flow_pcp[PRIO_W-1]) begin
+        ev_queue = LQ_W'(SPLIT_QUEUE);
+      end
     end
     if ($urandom_range(99) < load) begin
       pick = pick_cell(CELL_FREE);
@@ -185,14 +216,16 @@ module tb_formal_qm #(
     flow_track = $urandom_range(99) < 30;
 
     commit = 1'b0;
-    release_hold = 1'b0;
-    end_hold = 1'b0;
+    release_hold = '0;
+    end_hold = '0;
     if (HOLD_EN) begin
-      commit = !u_harness.hold_valid_q && ($urandom_range(99) < 2);
-      release_hold = u_harness.hold_valid_q && u_harness.drained_q && !u_harness.released_q
-          && (u_harness.fenced_q == '0) && ($urandom_range(99) < 20);
-      end_hold = u_harness.hold_valid_q && u_harness.appended_q && !u_harness.hold_parked[0]
-          && ($urandom_range(99) < 30);
+      commit = (u_harness.hold_valid_q == '0) && ($urandom_range(99) < 2);
+      for (int h = 0; h < int'(HOLDS); h++) begin
+        release_hold[h] = u_harness.hold_valid_q[h] && u_harness.drained_q
+            && !u_harness.released_q[h] && (u_harness.fenced_q == '0) && ($urandom_range(99) < 20);
+        end_hold[h] = u_harness.hold_valid_q[h] && u_harness.appended_q[h]
+            && !u_harness.hold_parked[h] && ($urandom_range(99) < 30);
+      end
     end
   endtask
 
@@ -209,7 +242,11 @@ module tb_formal_qm #(
     ordered += int'(u_harness.track_a_q && u_harness.track_b_q && !u_harness.a_queued);
     full_cycles += int'(u_harness.held_count == CELLS);
     commits += int'(commit);
-    appends += int'(u_harness.append_seen && (u_harness.side_frames != '0));
+    for (int h = 0; h < int'(HOLDS); h++) begin
+      appends += int'(u_harness.append_seen[h] && (u_harness.side_frames[h] != '0));
+    end
+    split_parks += int'((HOLDS > 1) && (u_harness.side_frames[0] != '0)
+        && (u_harness.side_frames[HOLDS-1] != '0));
     held_pairs += int'(u_harness.flow_a_q && u_harness.flow_b_q
         && (u_harness.state_q[u_harness.flow_a_first_q] == CELL_QUEUED)
         && (u_harness.state_q[u_harness.flow_b_first_q] == CELL_PARKED));
@@ -229,6 +266,7 @@ module tb_formal_qm #(
     commits = 0;
     appends = 0;
     held_pairs = 0;
+    split_parks = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -244,8 +282,8 @@ module tb_formal_qm #(
     ret_valid = 1'b0;
     flush_valid = 1'b0;
     commit = 1'b0;
-    release_hold = 1'b0;
-    end_hold = 1'b0;
+    release_hold = '0;
+    end_hold = '0;
     repeat (20) @(negedge clk);
     $display("formal_qm: %0d frames, %0d aborts, %0d pops, %0d returns, %0d flushes", frames,
              aborts, pops, returns, flushes);
@@ -255,8 +293,12 @@ module tb_formal_qm #(
       $display("formal_qm: %0d commits, %0d side lists appended, %0d held pairs", commits, appends,
                held_pairs);
     end
+    if (HOLDS > 1) begin
+      $display("formal_qm: %0d cycles with frames parked on both holds of a removal", split_parks);
+    end
     if (frames == 0 || aborts == 0 || pops == 0 || returns == 0 || flushes == 0 || ordered == 0
-        || full_cycles == 0 || (HOLD_EN && (commits == 0 || appends == 0 || held_pairs == 0))) begin
+        || full_cycles == 0 || (HOLD_EN && (commits == 0 || appends == 0 || held_pairs == 0))
+        || (HOLDS > 1 && split_parks == 0)) begin
       $error("the run missed a case it is meant to cover");
     end else begin
       $display("TEST PASSED");
