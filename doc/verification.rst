@@ -312,7 +312,7 @@ The hardest units have testbenches of their own, each with an independent model 
 Formal proofs
 -------------
 
-``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. With a remap hold of one flow, they prove by induction that a frame is parked exactly when it belongs to the held flow and ends while the hold stands and before its append, that the side list counts the parked frames and that the held-cell count includes them, and bounded to 7 cycles that a side list is appended only after the flow's frames have left the old queue. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. Given those free properties it proves by induction that the held-cell count equals the queued, in-flight and copy-held cells, and it proves to 7 cycles that a valid head is a queued frame or copy of its own queue. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless, headroom and queue counts and the headroom total equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_holds, formal_qm_mcast). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. With a flow hold, a PCP hold, or the two holds of a removed flow entry and the hold that adds the entry back, they prove by induction that a frame is parked exactly when it belongs to the held flow and ends while its hold stands and before that hold's append, that each side list counts its parked frames and that the held-cell count includes them, and bounded to 7 cycles that a side list is appended only after the flow's frames have left every old queue. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. Given those free properties it proves by induction that the held-cell count equals the queued, in-flight and copy-held cells, and it proves to 7 cycles that a valid head is a queued frame or copy of its own queue. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless, headroom and queue counts and the headroom total equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_holds, formal_qm_holds_pcp, formal_qm_holds_removal, formal_qm_mcast). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
 
 Protocol models
 ---------------
@@ -471,8 +471,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The reference model keeps remap epochs under 20-bit keys, so a PCP key can share its value with the key of a flow whose identifier is 0 to 7, which can make the model accept a frame as possibly held when it was not.
      - The model can only be too lenient here, never fail a correct design.
    * - \-
-     - The queue-manager proofs of remap holds use one flow hold of unicast frames with one old queue, so PCP holds, the holds of a removal, holds to a group and parked copies with their side lists are not proved, and the order of parked frames among themselves and the heads property with a hold are checked only in simulation (formal_qm_holds). With multicast copies the heads property is proved only to 7 cycles from reset, before the read counts are cleared, and the multicast harness leaves out aborts, returned frames and chain reads. The inductions of the held-cell counts take the free properties as assumptions, and the walker's frees are proved only to 6 to 22 cycles.
-     - Each further cycle of these bounded runs takes several times the solver time of the one before. An appended frame first reaches a head in cycle 8, and the multicast heads proof needs 80 s of solver time for its 7 cycles and about 150 s more for an eighth.
+     - The queue-manager proofs of remap holds cover a flow hold, a PCP hold, and the two holds of a removed flow entry (two destinations of the port's PCP entries) with the hold that adds the entry back, all with unicast frames and one commit at a time. Holds to a group, parked copies with their side lists and holds of two commits at once are not proved, and since each destination of the removal has its own PCP set, the proofs do not tell the PCP-set compare of a hold from its destination compare. The order of parked frames among themselves and the heads property with a hold are checked only in simulation (formal_qm_holds, formal_qm_holds_pcp, formal_qm_holds_removal). With multicast copies the heads property is proved only to 7 cycles from reset, before the read counts are cleared, and the multicast harness leaves out aborts, returned frames, chain reads and remap holds. The inductions of the held-cell counts take the free properties as assumptions, and the walker's frees are proved only to 6 to 22 cycles.
+     - Each further cycle of these bounded runs takes several times the solver time of the one before. An appended frame first reaches a head in cycle 7 after a removal and in cycle 8 otherwise, the order proof after a removal took 367 s to 8 cycles, and the multicast heads proof needs 80 s of solver time for its 7 cycles and about 150 s more for an eighth. Remap holds have not been added to the multicast harness.
    * - \-
      - The admission proofs are bounded to 6 and 8 cycles at full size, and proved by induction only at a small size with one port per direction and one held cell per direction, both with the partition carve abstracted, so partition changes are not proved. The shared and pool counts are not proved.
      - Runs to 8 and 10 cycles at full size were stopped undecided after 10 to 15 minutes, and the counts by induction were stopped undecided after 2 to 5 minutes when proved together or with two held cells per direction. The carve walk is not yet in the harness.
