@@ -148,6 +148,7 @@ class lub_env;
       polls++;
     end while (!(status[0] && !apb.last_error) && polls < 1000);
     if (!status[0]) fail("STATUS.INIT_DONE never set");
+    else if (ctrl_vif.rst_n) ctrl_vif.init_done = 1'b1;
   endtask
 
   // frames queued at the drivers are never sent

@@ -95,11 +95,16 @@ module tb #(
     assign port[NumRu+d].xoff = du_xoff[d];
   end
 
+  // the netlist has no parameters, and its build is the default one
+`ifdef LUB_NETLIST
+  lub_top dut (
+`else
   lub_top #(
       .MCAST_EN (MCAST_EN),
       .SHAPER_EN(SHAPER_EN),
       .HIST_EN  (HIST_EN)
   ) dut (
+`endif
       .clk_i        (clk),
       .rst_ni       (ctrl.rst_n),
       .ru_s_tdata_i (ru_s_tdata),
@@ -176,6 +181,66 @@ module tb #(
       apb.pready
   ))
   else fail("PREADY unknown in an access");
+
+`ifdef LUB_NETLIST
+  // control outputs known once reset and initialization are over, for a start from unknown state
+  localparam int NumControls = 11;
+
+  logic [NumControls-1:0] control_unknown;
+  bit [NumControls-1:0] control_reported;
+  longint control_cycles;
+  string control_names[NumControls] = '{
+      "RU ingress tready",
+      "RU egress tvalid",
+      "RU egress tlast",
+      "RU XOFF",
+      "DU ingress tready",
+      "DU egress tvalid",
+      "DU egress tlast",
+      "DU XOFF",
+      "PREADY",
+      "PSLVERR",
+      "interrupt"
+  };
+
+  assign control_unknown[0] = $isunknown(ru_s_tready);
+  assign control_unknown[1] = $isunknown(ru_m_tvalid);
+  assign control_unknown[2] = $isunknown(ru_m_tlast);
+  assign control_unknown[3] = $isunknown(ru_xoff);
+  assign control_unknown[4] = $isunknown(du_s_tready);
+  assign control_unknown[5] = $isunknown(du_m_tvalid);
+  assign control_unknown[6] = $isunknown(du_m_tlast);
+  assign control_unknown[7] = $isunknown(du_xoff);
+  assign control_unknown[8] = $isunknown(apb.pready);
+  assign control_unknown[9] = $isunknown(apb.pslverr);
+  assign control_unknown[10] = $isunknown(apb.irq);
+
+  // outputs of registers read unknown before the first reset edge, which shows the start from X
+  initial begin
+    #0.25;
+    $display("control outputs unknown before reset: %0d of %0d", $countones(control_unknown),
+             NumControls);
+  end
+
+  // each output is reported at its first unknown cycle only
+  always @(posedge clk) begin
+    if (ctrl.rst_n === 1'b1 && apb.presetn === 1'b1 && ctrl.init_done) begin
+      control_cycles++;
+      for (int c = 0; c < NumControls; c++) begin
+        if (control_unknown[c] && !control_reported[c]) begin
+          fail($sformatf("%s unknown after reset and initialization", control_names[c]));
+          control_reported[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  final begin
+    $display("control outputs checked on %0d cycles, %0d of %0d unknown at some cycle",
+             control_cycles, $countones(control_reported), NumControls);
+    if (control_cycles == 0) $error("control outputs never checked");
+  end
+`endif
 
   lub_env  env;
   lub_test test;
