@@ -28,6 +28,42 @@ synth:
 	@! grep '^Warning: \[SDC-' $(SYNTH_DIR)/synth.log || { echo "synth: the constraints do not fit the design"; exit 1; }
 	@cat $(SYNTH_DIR)/$(TOP).results.txt
 
+# one top-level test on the synthesized netlist in place of the RTL, with the platform's cell models
+# and the macro models of the RAM unit tests' file list, every register from X, outside CI
+GLS_TEST ?= smoke_ul
+GLS_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
+GLS_THREADS ?= 1
+GLS_MEMORY_KB ?= 8388608
+GLS_DIR := $(BUILD)/gls
+GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_MACRO_LIST := dv/unit/ram/tb_ram.f
+gls:
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	@test -s $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@entry=$$(grep -E '^name=$(GLS_TEST) ' dv/tb/tests.list); \
+	echo "$$entry" | grep -q ' files=dv/tb/tb.f ' \
+	  || { echo "gls: $(GLS_TEST) is not a test of the default build in dv/tb/tests.list"; exit 1; }; \
+	seed=$$(echo "$$entry" | sed -E 's/.* seed=([0-9]+).*/\1/'); \
+	args=$$(echo "$$entry" | sed -E 's/.* args="([^"]*)".*/\1/'); \
+	macros=$$(sed -e 's|//.*||' -e 's|#.*||' $(GLS_MACRO_LIST) | grep -E '/macros/[^/]+\.s?v$$'); \
+	test -n "$$macros" || { echo "gls: no macro model in $(GLS_MACRO_LIST)"; exit 1; }; \
+	cells=$$(ls $(GLS_CELLS)/asap7sc7p5t_*_RVT_*.v) || { echo "gls: no cell models in $(GLS_CELLS)"; exit 1; }; \
+	{ for file in $$cells $(GLS_CELLS)/empty.v; do echo "-v $$file"; done; \
+	  for file in $$macros; do echo "-v $(abspath $(dir $(GLS_MACRO_LIST)))/$$file"; done; \
+	  echo "$(abspath $(GLS_NETLIST))"; echo "-F $(abspath dv/tb/bench.f)"; } > $(GLS_DIR)/gls.f; \
+	echo "gls $(GLS_TEST): seed $$seed, $$(echo $$macros | wc -w) macro models, netlist $(GLS_NETLIST)"; \
+	status=passed; \
+	( ulimit -v $(GLS_MEMORY_KB); cd $(GLS_DIR) && /usr/bin/time -f 'gls time: %e s wall, %M KB peak' \
+	  poppy sim -F gls.f --top tb --seed $$seed --threads $(GLS_THREADS) --timescale 1ns/1ps -nospecify \
+	  -DLUB_NETLIST $$args ) > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || status=failed; \
+	grep -q -x 'TEST PASSED' $(GLS_DIR)/$(GLS_TEST).log || status=failed; \
+	grep -q -E '^control outputs unknown before reset: [1-9]' $(GLS_DIR)/$(GLS_TEST).log || status=failed; \
+	grep -q -E '^control outputs checked on [1-9][0-9]* cycles, 0 of' $(GLS_DIR)/$(GLS_TEST).log || status=failed; \
+	grep -E '^(cycles |control outputs |gls time|TEST )' $(GLS_DIR)/$(GLS_TEST).log; \
+	test $$status = passed || grep -m 20 -i -E 'error|fatal|unknown' $(GLS_DIR)/$(GLS_TEST).log; \
+	echo "gls $(GLS_TEST): $$status, log in $(GLS_DIR)/$(GLS_TEST).log"; test $$status = passed
+
 # layout of each unit through the stock flow, with the router in place of openroad, smallest first,
 # outside CI; the port delays follow the clock tree of the unit from the floorplan on
 PNR_UNITS ?= lub_sched lub_rx lub_alloc lub_cls lub_tx lub_adm lub_merge lub_buf lub_recfg lub_csr lub_qm
