@@ -14,7 +14,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl
 SLANG_LINT := slang --quiet -Werror --top $(TOP)
 TEST_ARGS ?=
 
-.PHONY: ci lint elab test formal coverage mutants model synth pnr eqcheck tools-check tools-versions sim-templates clean
+.PHONY: ci lint elab test formal coverage mutants model synth gls pnr eqcheck tools-check tools-versions sim-templates clean
 
 ci: lint test elab formal coverage mutants
 

@@ -346,6 +346,60 @@ Coverage
 
 ``make coverage`` builds the testbenches under Verilator with line and user coverage, runs the top-level tests on both builds and one test of each unit testbench, merges the data and reports line and branch coverage of ``rtl/`` and the cover-point bins. It fails below 90 % of lines or branches, when a cover point cannot be measured, or when any step cannot run. Its exclusions, each with a reason, and the tests it leaves out are listed beside it in dv/coverage.
 
+Gate-level simulation
+---------------------
+
+``make gls`` runs one top-level test of the default build on the netlist of ``make synth`` in place of the RTL of ``lub_top``, outside CI. The netlist is simulated with the platform's cell models and the macro models in ``rtl/macros``, with path delays and timing checks off. Unlike every other run, each register of the netlist and each word of the macro models starts unknown. With ``LUB_NETLIST`` defined, ``tb`` instantiates the netlist without parameters and checks the control outputs below on every core clock cycle in which neither reset is asserted and STATUS.INIT_DONE has been read since the last core reset. The first unknown value (X or Z) of each group fails the run. The number of groups that read unknown before the first reset edge is also printed, and the target fails when it is zero, because the run would then not have started from unknown state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Outputs of ``lub_top``
+   * - RU and DU ingress tready
+     - ``ru_s_tready_o``, ``du_s_tready_o``
+   * - RU and DU egress tvalid
+     - ``ru_m_tvalid_o``, ``du_m_tvalid_o``
+   * - RU and DU egress tlast
+     - ``ru_m_tlast_o``, ``du_m_tlast_o``
+   * - RU and DU XOFF
+     - ``ru_xoff_o``, ``du_xoff_o``
+   * - APB
+     - ``pready_o``, ``pslverr_o``
+   * - Interrupt
+     - ``irq_o``
+
+Each of the RU and DU rows counts as two groups and each APB output as one, 11 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
+
+``make synth`` on revision 44e0ff1 (1,715,592 cells, of which 355,603 registers and 1,930 macros) and ``make gls`` on revision fca0b62, whose RTL is the same, gave these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Cycles
+     - Unknown before reset
+     - Checked cycles with an unknown control output
+     - Wall time
+     - Peak memory
+   * - smoke_ul
+     - passed
+     - 14,005
+     - 11 of 11 groups
+     - 0 of 12,939
+     - 345 s
+     - 3.6 GB
+   * - smoke_dl (``GLS_TEST=smoke_dl``)
+     - passed
+     - 12,759
+     - 11 of 11 groups
+     - 0 of 11,693
+     - 305 s
+     - 3.5 GB
+
+Each run used one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram, in the same number of cycles as on the RTL.
+
 Running
 -------
 
@@ -420,7 +474,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision f2e2606): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision f2e2606): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out. On revision 44e0ff1 make synth gave -576.6 ps over 6,171 failing endpoints (total -809.2 ns), 3,376 of them in the remap holds of lub_recfg, 2,032 in the schedulers and 754 in the downlink queue manager, worst from the hold counts to the hold masks of lub_recfg (m_need_q to mask_q), and the layout estimate met the clock by 90.7 ps.
      - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
    * - \-
      - The layout of lub_cls (make pnr-lub_cls) ends with 25 routing faults on M5 and V4, four of its nets touch others, and the extraction refuses it, so its slacks come from parasitics estimated on the placement. It misses WC setup by 1.7 ps on an output, WC hold by 35.1 ps at the first lookup stage and BC hold by 116.2 ps on its outputs.
@@ -485,6 +539,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - No test drives eight lossless multicast copies while the uplink reads the same bank, so the allowance of the downlink residence budget for retried copy reads is argued but not shown.
      - tx_dl_copies runs with the buffer taking every read, and mcast_residence_8 does not aim uplink reads at the copies' bank.
+   * - \-
+     - The gate-level run (make gls) covers one top-level test at a time, smoke_ul and smoke_dl so far, of the default build on the netlist before layout, with zero delays and no timing checks, and is outside CI. The lean build has no netlist run.
+     - No layout of the full design exists, so there is neither a routed netlist nor delays to simulate. A run of the full netlist takes about six minutes and 3.6 GB.
    * - \-
      - For a log row of a flow that has no entry in either bank (a flow entry staged and removed again before the commit), the reference model gives a hold only when the port's PCP entries name one destination, where the specification treats the row as a removal with one hold for each destination.
      - The model keeps the older rule for that case. No test stages and removes a flow entry in one log.
