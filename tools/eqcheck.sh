@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # usage: tools/eqcheck.sh OUT_DIR JOB [JOB ..], where JOB is NAME:MODULE[:PARAM=VALUE,..]
+# EQCHECK_NETLIST takes a netlist, such as a routed one, in place of a new synthesis, and
+# EQCHECK_SOURCES a file list in place of rtl/lub.f
 set -u -o pipefail
 
 out_dir=$(mkdir -p "$1" && cd "$1" && pwd -P)
@@ -9,6 +11,8 @@ lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 threads=${EQCHECK_THREADS:-2}
 parallel=${EQCHECK_PARALLEL:-1}
 budget=${EQCHECK_BUDGET_S:-1800}
+netlist=${EQCHECK_NETLIST:-}
+sources=$(cd "$(dirname "${EQCHECK_SOURCES:-$root/rtl/lub.f}")" && pwd -P)/$(basename "${EQCHECK_SOURCES:-lub.f}")
 
 # the libraries of synth.tcl, macros last
 libs=()
@@ -37,18 +41,27 @@ run_job() {
   done
   start=$(date +%s)
 
-  # netlist with its stages, as make synth builds it
-  (cd "$root" && SYNTH_STAGES=$work/in/stages NUM_CORES=$threads \
-    gatesyn tools/synth.tcl "$top" rtl/lub.f syn/lub_top.sdc "$work/in" "${params[@]}") \
-    > "$work/synth.log" 2>&1
-  synth_rc=$?
+  # netlist with its stages, as make synth builds it, or the given netlist
+  hints=""
+  if [ -n "$netlist" ]; then
+    cp "$netlist" "$work/in/$top.v" > "$work/synth.log" 2>&1
+    synth_rc=$?
+    missing="no netlist, see synth.log"
+  else
+    (cd "$root" && SYNTH_STAGES=$work/in/stages NUM_CORES=$threads \
+      gatesyn tools/synth.tcl "$top" "$sources" syn/lub_top.sdc "$work/in" "${params[@]}") \
+      > "$work/synth.log" 2>&1
+    synth_rc=$?
+    hints="hints: ['in/stages']"
+    missing="synthesis failed, see synth.log"
+  fi
 
   # reference, flat and unoptimised
   ref_rc=1
   if [ $synth_rc -eq 0 ]; then
-    (cd "$root/rtl" && gatesyn ref --top "$top" "${lib_args[@]}" \
+    (cd "$(dirname "$sources")" && gatesyn ref --top "$top" "${lib_args[@]}" \
       -D LUB_RAM_MACROS "${refparams[@]}" --findings "$work/in/findings.txt" -o "$work/in/ref.v" \
-      -F lub.f) > "$work/ref.log" 2>&1
+      -F "$(basename "$sources")") > "$work/ref.log" 2>&1
     ref_rc=$?
   fi
 
@@ -71,7 +84,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: [$clocks]
-hints: ['in/stages']
+$hints
 threads: $threads
 budget_wall_s: $budget
 report_json: report.json
@@ -82,7 +95,7 @@ EOF
   # only exit 0 is a proof
   if [ $synth_rc -ne 0 ]; then
     rc=synthesis
-    reason="synthesis failed, see synth.log"
+    reason=$missing
   elif [ $ref_rc -ne 0 ]; then
     rc=reference
     reason="reference refused, see ref.log"
@@ -100,6 +113,15 @@ EOF
   fi
   seconds=$(($(date +%s) - start))
   cells=$(awk '/^cells /{print $2}' "$work/in/$top.results.txt" 2>/dev/null)
+  if [ -z "$cells" ] && [ -f "$work/in/$top.v" ]; then
+    cells=$(grep -c -E '^\s+[A-Za-z_][A-Za-z0-9_$]*\s+\S+\s+\(' "$work/in/$top.v")
+  fi
+  if [ "$rc" = 0 ]; then
+    result=proved
+  else
+    result=failed
+  fi
+  printf 'result %s\nreason %s\nexit %s\nseconds %s\n' "$result" "$reason" "$rc" "$seconds" > "$work/result.txt"
   if [ "$rc" = 0 ]; then
     echo "eqcheck $name ($top, ${cells:-?} cells): passed, $reason, $seconds s"
   else

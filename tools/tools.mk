@@ -55,7 +55,19 @@ pnr-%:
 	$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/corners.tcl) RUN_LOG_NAME_STEM=corners run \
 	  > $(call pnr_dir,$*)/corners.log 2>&1 || status=failed; \
 	! grep -h -E '^(\[ERROR|\[WARNING DRT-9910|Error:)' $(call pnr_dir,$*)/flow.log || status=failed; \
+	$(call pnr_prove,$*) > $(call pnr_dir,$*)/equivalence.log 2>&1 || status=failed; \
 	echo "pnr $*: $$status, logs in $(call pnr_dir,$*)"; test $$status = passed
+
+# equivalence of a unit's routed netlist with its source and the parameters of its layout, as the
+# last step of pnr-UNIT or alone on a layout already made
+comma := ,
+empty :=
+space := $(empty) $(empty)
+pnr_prove = EQCHECK_THREADS=$(EQCHECK_THREADS) EQCHECK_SOURCES=$(lub_FILES) \
+  EQCHECK_NETLIST=$(call pnr_dir,$(1))/results/asap7/$(1)/base/6_final.v \
+  tools/eqcheck.sh $(call pnr_dir,$(1)) equivalence:$(1):$(subst $(space),$(comma),$(strip $(lub_PARAMS)))
+eqcheck-pnr-%:
+	@$(call pnr_prove,$*)
 
 # equivalence of each unit's netlist with its source, one job for each set of parameters in the
 # default build, outside CI
