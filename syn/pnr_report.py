@@ -46,6 +46,24 @@ def route_faults(unit_dir, unit):
     return None
 
 
+def equivalence(unit_dir):
+    # proof of the routed netlist, one key and its value on each line
+    result_file = unit_dir / "equivalence" / "result.txt"
+    if not result_file.exists():
+        return None, None
+    result = {}
+    for line in result_file.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        result[key] = value.strip()
+    if result.get("result") == "proved" and result.get("exit") == "0":
+        verdict = "proved"
+    elif result.get("result") in ("proved", "failed"):
+        verdict = f"failed, {result.get('reason') or 'no reason given'}"
+    else:
+        return None, None
+    return verdict, result.get("seconds")
+
+
 def unit_row(pnr_dir, unit):
     unit_dir = pnr_dir / unit
     corners_log = unit_dir / "corners.log"
@@ -58,6 +76,7 @@ def unit_row(pnr_dir, unit):
     row["area"] = area.group(1) if area else None
     row["utilization"] = f"{area.group(2)} %" if area else None
     row["route faults"] = route_faults(unit_dir, unit)
+    row["equivalence"], row["proof s"] = equivalence(unit_dir)
     if corners_log.exists() and "parasitics estimated" in corners_log.read_text():
         row["parasitics"] = "estimated"
     elif found:
@@ -72,18 +91,22 @@ def main():
         sys.exit("usage: pnr_report.py PNR_DIR UNIT ..")
     pnr_dir = Path(sys.argv[1])
     columns = ["unit"] + [f"{c} {k}" for c in CORNERS for k in CHECKS]
-    columns += ["area", "utilization", "route faults", "parasitics"]
+    columns += ["area", "utilization", "route faults", "parasitics", "equivalence", "proof s"]
     rows = [unit_row(pnr_dir, unit) for unit in sys.argv[2:]]
     widths = [max(len(column), *(len(row[column] or "missing") for row in rows)) for column in columns]
     print("  ".join(column.ljust(width) for column, width in zip(columns, widths)))
     complete = True
+    proved = True
     for row in rows:
         print("  ".join((row[column] or "missing").ljust(width) for column, width in zip(columns, widths)))
         complete = complete and all(row[column] is not None for column in columns)
-    print("slack in ps, area in um2 (cells and macros, fillers aside)")
+        proved = proved and row["equivalence"] == "proved"
+    print("slack in ps, area in um2 (cells and macros, fillers aside), proof time in s")
     if not complete:
         print("pnr report: a figure is missing, so a layout or its report did not run to the end")
-    sys.exit(0 if complete else 1)
+    if not proved:
+        print("pnr report: a routed netlist is not proved equal to its source")
+    sys.exit(0 if complete and proved else 1)
 
 
 if __name__ == "__main__":
