@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: tools/eqcheck.sh OUT_DIR JOB [JOB ..], where JOB is NAME:MODULE[:PARAM=VALUE,..]
-# EQCHECK_NETLIST takes a netlist, such as a routed one, in place of a new synthesis, and
-# EQCHECK_SOURCES a file list in place of rtl/lub.f
+# EQCHECK_NETLIST takes a netlist, such as a routed one, in place of a new synthesis, with the
+# stages of its synthesis from EQCHECK_STAGES where that folder exists, and EQCHECK_SOURCES a file
+# list in place of rtl/lub.f
 set -u -o pipefail
 
 out_dir=$(mkdir -p "$1" && cd "$1" && pwd -P)
@@ -12,6 +13,7 @@ threads=${EQCHECK_THREADS:-2}
 parallel=${EQCHECK_PARALLEL:-1}
 budget=${EQCHECK_BUDGET_S:-1800}
 netlist=${EQCHECK_NETLIST:-}
+stages=${EQCHECK_STAGES:-}
 sources=$(cd "$(dirname "${EQCHECK_SOURCES:-$root/rtl/lub.f}")" && pwd -P)/$(basename "${EQCHECK_SOURCES:-lub.f}")
 
 # the libraries of synth.tcl, macros last
@@ -47,6 +49,9 @@ run_job() {
     cp "$netlist" "$work/in/$top.v" > "$work/synth.log" 2>&1
     synth_rc=$?
     missing="no netlist, see synth.log"
+    if [ -n "$stages" ] && [ -d "$stages" ]; then
+      cp -r "$stages" "$work/in/stages" && hints="hints: ['in/stages']"
+    fi
   else
     (cd "$root" && SYNTH_STAGES=$work/in/stages NUM_CORES=$threads \
       gatesyn tools/synth.tcl "$top" "$sources" syn/lub_top.sdc "$work/in" "${params[@]}") \

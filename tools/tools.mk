@@ -47,7 +47,8 @@ pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(call pnr_dir,$*)
 	@mkdir -p $(call pnr_dir,$*)/synth
-	@$(SYNTH) $* $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(lub_PARAMS) \
+	@SYNTH_STAGES=$(abspath $(call pnr_dir,$*)/synth/stages) \
+	  $(SYNTH) $* $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(lub_PARAMS) \
 	  > $(call pnr_dir,$*)/synth/synth.log 2>&1 || { echo "pnr $*: synthesis failed"; exit 1; }
 	@! grep '^Warning: \[SDC-' $(call pnr_dir,$*)/synth/synth.log || { echo "pnr $*: the constraints do not fit"; exit 1; }
 	@status=passed; \
@@ -65,6 +66,7 @@ empty :=
 space := $(empty) $(empty)
 pnr_prove = EQCHECK_THREADS=$(EQCHECK_THREADS) EQCHECK_SOURCES=$(lub_FILES) \
   EQCHECK_NETLIST=$(call pnr_dir,$(1))/results/asap7/$(1)/base/6_final.v \
+  EQCHECK_STAGES=$(call pnr_dir,$(1))/synth/stages \
   tools/eqcheck.sh $(call pnr_dir,$(1)) equivalence:$(1):$(subst $(space),$(comma),$(strip $(lub_PARAMS)))
 eqcheck-pnr-%:
 	@$(call pnr_prove,$*)
