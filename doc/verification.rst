@@ -444,6 +444,15 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
    * - \-
+     - The routed netlists of lub_alloc, lub_buf and lub_qm are not proved equal to their RTL (make pnr). lub_alloc does not route, so its flow writes no final netlist, and lub_buf and lub_qm have not been laid out.
+     - The proof needs the netlist that the flow writes after routing, and these layouts have none.
+   * - \-
+     - The layouts have no layout-versus-schematic check. The proof of make pnr covers the netlist that the router writes from its database, not the connectivity of the GDS.
+     - The macros have no GDS in the platform, and no such check was set up.
+   * - \-
+     - The routed netlist of lub_recfg is proved equal to the RTL of the revision of its layout (5e62189) only. Against the RTL of this revision it is refused, as the holds of a removal per staged PCP destination have widened its port hold_o, so its layout figures do not hold for this revision either.
+     - No layout of lub_recfg has been made on the present RTL.
+   * - \-
      - The time of make ci on two cores is not measured. In a clean-clone run on eight cores it took 47 minutes with 163 minutes of processor time, of which make coverage took 21 minutes with 81 minutes of processor time, so two cores would take about 85 to 100 minutes.
      - Only eight-core runs were made. The Verilator builds of the top-level testbench take about a third of make coverage.
    * - \-
