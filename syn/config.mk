@@ -30,7 +30,10 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-export SKIP_INCREMENTAL_REPAIR ?= 1
+
+# hold is repaired again on the global routes, with a margin for the detailed route
+export SKIP_INCREMENTAL_REPAIR ?= 0
+export HOLD_SLACK_MARGIN ?= 10
 
 # macro pins on the M4 and M5 tracks
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_align.tcl

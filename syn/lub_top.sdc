@@ -16,8 +16,10 @@ set core_period 2500
 set apb_period 2500
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 
-# port delays count from virtual clocks of the same periods, which a layout may give the latency of
-# its clock tree, as the registers of the neighbouring units see it
+# Port delays count from the clock at the registers of the neighbouring units. Synthesis gives them
+# ideal virtual clocks. A layout (LUB_PORT_CLOCK_AT_REGISTER set) counts them from the clock at one
+# register of the unit instead, as it arrives there at each corner, because the neighbours see the
+# clock at the same corner and a virtual clock keeps one latency for all corners.
 create_clock -name core_io -period $core_period
 
 # a unit laid out alone has the core clock only
@@ -45,15 +47,29 @@ foreach port [all_outputs] {
   if {$port ni $apb_outputs} { lappend core_outputs $port }
 }
 
-set_input_delay -max [expr {0.3 * $core_period}] -clock core_io $core_inputs
-set_input_delay -min [expr {0.05 * $core_period}] -clock core_io $core_inputs
-set_output_delay -max [expr {0.3 * $core_period}] -clock core_io $core_outputs
-set_output_delay -min 0 -clock core_io $core_outputs
+# reference of the port delays, first clock pin of a register by name
+proc port_clock {virtual_clock clock} {
+  if {![info exists ::env(LUB_PORT_CLOCK_AT_REGISTER)]} {
+    return [list -clock $virtual_clock]
+  }
+  set pins {}
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    lappend pins [get_full_name $pin]
+  }
+  return [list -clock $clock -reference_pin [lindex [lsort $pins] 0]]
+}
+set core_reference [port_clock core_io core_clk]
+
+set_input_delay -max [expr {0.3 * $core_period}] {*}$core_reference $core_inputs
+set_input_delay -min [expr {0.05 * $core_period}] {*}$core_reference $core_inputs
+set_output_delay -max [expr {0.3 * $core_period}] {*}$core_reference $core_outputs
+set_output_delay -min 0 {*}$core_reference $core_outputs
 if {[llength $apb_clock_port] > 0} {
-  set_input_delay -max [expr {0.3 * $apb_period}] -clock apb_io $apb_inputs
-  set_input_delay -min [expr {0.05 * $apb_period}] -clock apb_io $apb_inputs
-  set_output_delay -max [expr {0.3 * $apb_period}] -clock apb_io $apb_outputs
-  set_output_delay -min 0 -clock apb_io $apb_outputs
+  set apb_reference [port_clock apb_io apb_clk]
+  set_input_delay -max [expr {0.3 * $apb_period}] {*}$apb_reference $apb_inputs
+  set_input_delay -min [expr {0.05 * $apb_period}] {*}$apb_reference $apb_inputs
+  set_output_delay -max [expr {0.3 * $apb_period}] {*}$apb_reference $apb_outputs
+  set_output_delay -min 0 {*}$apb_reference $apb_outputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
