@@ -29,13 +29,13 @@ synth:
 	@cat $(SYNTH_DIR)/$(TOP).results.txt
 
 # layout of each unit through the stock flow, with the router in place of openroad, smallest first,
-# outside CI; the port delays follow the clock tree of the unit from the floorplan on
+# outside CI; the port delays count from the clock at a register of the unit
 PNR_UNITS ?= lub_sched lub_rx lub_alloc lub_cls lub_tx lub_adm lub_merge lub_buf lub_recfg lub_csr lub_qm
 pnr_dir = $(BUILD)/pnr/$(1)
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(call pnr_dir,$(1))) DESIGN_NAME=$(1) \
   SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$(1))/synth/$(1).v) \
-  OPENROAD_EXE=$$(command -v laypnr) POST_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) \
+  OPENROAD_EXE=$$(command -v laypnr) LUB_PORT_CLOCK_AT_REGISTER=1 \
   NUM_CORES=$(NUM_CORES)
 pnr:
 	@status=0; \
