@@ -426,11 +426,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The layout of lub_cls (make pnr-lub_cls) ends with 25 routing faults on M5 and V4, four of its nets touch others, and the extraction refuses it, so its slacks come from parasitics estimated on the placement. It misses WC setup by 1.7 ps on an output, WC hold by 35.1 ps at the first lookup stage and BC hold by 116.2 ps on its outputs.
      - 52 of the 210 pins of the platform's fakeregfile_128x64 abstract face its own M4 power straps 0.024 um away, where M4 keeps 0.072 um from wide metal. Eight rounds of the router left 2,839 faults, 2,168 of them metal spacing on M4 at the macro pins, and its exact solver cleared all but 25. No further routing call was run.
    * - \-
-     - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 57.0 ps, lub_tx by 110.1 ps, lub_csr by 143.3 ps, lub_merge by 149.2 ps, lub_cls by 116.2 ps, lub_adm by 136.8 ps, lub_recfg by 153.9 ps) and input ports are padded for WC hold beyond need.
-     - The router gives a virtual clock one latency across the corners of one mode, and an SDC file cannot set one per corner. A mode for each corner would give each its own, but the flow scripts define both corners in one mode, and this was not tried.
-   * - \-
-     - In the layouts (make pnr) registers miss hold: in lub_recfg by 107.3 ps at WC and 19.0 ps at BC, in lub_csr by 85.9 ps at WC and 18.1 ps at BC (its counter macros' write pins by 32.5 ps), in lub_merge by 71.7 ps at WC and 11.1 ps at BC, in lub_adm by 101.0 ps at WC and 35.3 ps at BC, in lub_tx by 42.3 ps at WC and 22.9 ps at BC, in lub_cls by 35.1 ps at WC and 19.0 ps at BC, and in lub_rx by 11.6 ps at BC. The outputs of lub_adm also miss WC hold, by up to 41.8 ps.
-     - Hold is repaired at the clock tree only, since the flow's repair after global routing is skipped (SKIP_INCREMENTAL_REPAIR), and the start points of these paths were not traced.
+     - The layouts of lub_cls and lub_alloc (make pnr, revision 4cab46c) count the port delays from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones) and repair hold at the clock tree only. Inputs at WC are thus launched at the fast tree's latency and outputs at BC captured at the slow tree's, and lub_cls misses WC hold by 35.1 ps from in_cell_i and BC hold by 116.2 ps on its outputs. Its registers miss BC hold by up to 19.0 ps, where the hold repair stopped at its buffer limit.
+     - Neither unit routes clean, and neither was laid out again with the port delays on a register's clock and the hold repair on the global routes.
    * - \-
      - The layout of lub_alloc (make pnr-lub_alloc) does not route: 3,947 faults after four rounds and the exact solver, 2,194 of them cut spacing on V4 at the pins of its 128 register-file macros, and some nets unrouted. By global-route estimates it misses WC hold by 12.1 ps at the bank-read register and BC hold by 8.7 ps at the macros' read-address pins.
      - The macros have the pin fault of lub_cls, and the router names wires over the macros and the supply straps across the channels between them. Two layouts were made, and wider channels or a macro placement that lets buses go round were not tried.
