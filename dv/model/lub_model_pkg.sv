@@ -754,31 +754,14 @@ package lub_model_pkg;
           (entry.kind != KIND_MULTICAST || entry.cls == other.cls);
     endfunction
 
-    // the one destination of a logged key in a bank: its entry, or for a flow without an entry
-    // the PCP entry of its port when every PCP entry of the port that reaches a queue names it
+    // the one destination of a logged PCP key, or of a logged flow key with an entry, in a bank
     function bit key_destination(lub_bank source, int log_key, output entry_t dest);
       int port;
       int key;
-      bit found;
       port = log_key[19:16];
       key  = log_key[19:0];
-      dest = source.pcp[port][0];
-      if (log_key[20]) begin
-        dest = source.pcp[port][key[2:0]];
-        return reaches(dest);
-      end
-      if (source.flows.exists(key)) begin
-        dest = source.flows[key];
-        return reaches(dest);
-      end
-      found = 1'b0;
-      for (int c = 0; c < NumPrios; c++) begin
-        if (!reaches(source.pcp[port][c])) continue;
-        if (!found) dest = source.pcp[port][c];
-        else if (!same_destination(dest, source.pcp[port][c])) return 1'b0;
-        found = 1'b1;
-      end
-      return found;
+      dest = log_key[20] ? source.pcp[port][key[2:0]] : source.flows[key];
+      return reaches(dest);
     endfunction
 
     // a remap hold: one new destination, a queue or a group, and an old queue not among its
@@ -789,10 +772,10 @@ package lub_model_pkg;
       return 1'b0;
     endfunction
 
-    // a flow entry in the old bank and not in the new one
-    function bit is_removal(int log_key, lub_bank old_bank, lub_bank new_bank);
-      return !log_key[20] && old_bank.flows.exists(log_key[19:0]) &&
-          !new_bank.flows.exists(log_key[19:0]);
+    // a logged flow key without an entry in the new bank, also one staged and removed again
+    // before the commit
+    function bit is_removal(int log_key, lub_bank new_bank);
+      return !log_key[20] && !new_bank.flows.exists(log_key[19:0]);
     endfunction
 
     // holds that a logged key gives at a commit, without epoch and fences; a removal gives one
@@ -806,7 +789,7 @@ package lub_model_pkg;
       bit [7:0] sets[$];
       port = log_key[19:16];
       key_queues(old_bank, old_regs, log_key, old_queues);
-      if (is_removal(log_key, old_bank, new_bank)) begin
+      if (is_removal(log_key, new_bank)) begin
         for (int c = 0; c < NumPrios; c++) begin
           bit known;
           if (!reaches(new_bank.pcp[port][c])) continue;
