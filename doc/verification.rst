@@ -183,6 +183,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - hold_removal_split
      - Under load, an uplink flow's entry removed while the PCP entries of its port name three queues on two DU ports, and a downlink flow's entry removed while they name a queue and a group, each with the older frames in a paused queue and frames sent with every PCP. Then 14 flow moves stand behind a pause and a removal that needs three more holds is committed.
      - No newer frame or copy leaves while older ones wait, the older frames leave ahead of the newer ones of each PCP set, each destination gets the frames of its set in order, and the removal is refused with REMAP_FULL with EPOCH and the staging log unchanged, then accepted once the 14 holds have ended.
+   * - hold_staged_removal
+     - Under load, an uplink flow without an entry sent with every PCP while the PCP entries of its port name three queues on two DU ports and its older frames wait in a paused queue. Its entry is staged and removed again in one staging log and committed while its frames arrive, and then a PCP entry of its port is staged and committed while the holds stand.
+     - The model gives one hold for each of the three destinations, no newer frame leaves while older ones wait, the newer frames leave each port after the older ones, per-flow order, and the PCP entry is refused with HOLD_PENDING with EPOCH unchanged.
    * - drain_with_standing_hold
      - Under load, a downlink flow moved from a paused queue of RU port 2 to a queue of RU port 1, and then another to a group of RU ports 1 and 3, and in each case port 1 drained while the hold stands.
      - APPLIED_EPOCH stays short of the drain for 2,000 cycles while the pause lasts. After the wait, the older frames have left, no newer frame leaves port 1, the group's copies reach port 3 in order, QUEUE_DEPTH, QUEUE_FRAMES and COPY_USED of port 1 read zero, and with the load stopped FREE_CELLS reads 16,384 and MC_CELLS zero.

@@ -1116,6 +1116,7 @@ endclass
 `include "lub_tests_holds.svh"
 `include "lub_tests_vholds.svh"
 `include "lub_tests_cov.svh"
+`include "lub_tests_vcases.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1337,6 +1338,7 @@ function automatic lub_test make_test(string name, lub_env env);
     "hold_removal_staged_pcp", "hold_removal_split", "drain_with_standing_hold",
         "mcast_drain_return":
     return make_vholds_test(name, env);
+    "hold_staged_removal": return make_vcases_test(name, env);
     default: return null;
   endcase
 endfunction

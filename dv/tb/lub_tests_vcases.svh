@@ -1,0 +1,169 @@
+// flow 0x0321 of RU port 0 has no entry, and its PCP entries send PCPs 0 to 2 to queue 67, 3 to
+// 5 to queue 69 and 6 and 7 to queue 75; one staging log adds and removes its entry while its
+// frames arrive and older ones wait in queue 67 behind a pause, so the commit gives one hold for
+// each of the three destinations
+class lub_test_hold_staged_removal extends lub_test_vholds;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  localparam int FlowId = 'h0321;
+  localparam int PausedQueue = 67;
+
+  int older[int];
+  int window[int];
+  int later[int];
+  bit window_sent;
+
+  task send_window();
+    int pcps[$];
+    pcps = '{0, 1, 2, 3, 4, 5, 6, 7};
+    send_flow(0, FlowId, 24, pcps, 30, window);
+    window_sent = 1'b1;
+  endtask
+
+  // every frame of a later group leaves a port after every older frame that left it
+  task check_behind(int port, int first[int], int second[int], string what);
+    int last_first;
+    int first_second;
+    last_first   = -1;
+    first_second = -1;
+    for (int i = 0; i < seen_ids[port].size(); i++) begin
+      if (first.exists(seen_ids[port][i])) last_first = i;
+      if (second.exists(seen_ids[port][i]) && first_second < 0) first_second = i;
+    end
+    if (first_second >= 0 && first_second < last_first) begin
+      fail($sformatf(
+           "port %0d sent frame %0d of %s before older frame %0d",
+           port,
+           seen_ids[port][first_second],
+           what,
+           seen_ids[port][last_first]
+           ));
+    end
+  endtask
+
+  // the PCPs whose frames the model parks behind the paused queue
+  function bit [7:0] parked_pcps();
+    bit [7:0] pcps;
+    pcps = '0;
+    foreach (env.model.holds[h]) begin
+      if (env.model.holds[h].log_key == FlowId && PausedQueue inside {env.model.holds[h].old_queues})
+        pcps |= env.model.holds[h].pcps;
+    end
+    return pcps;
+  endfunction
+
+  task report_model_holds();
+    foreach (env.model.holds[h]) begin
+      if (env.model.holds[h].log_key != FlowId) continue;
+      $display("model hold of flow %h: PCPs %b, old queues %p, new queues %p", FlowId,
+               env.model.holds[h].pcps, env.model.holds[h].old_queues,
+               env.model.holds[h].new_queues);
+    end
+  endtask
+
+  task body();
+    int parked[int];
+    int part[int];
+    int pcps[$];
+    int error;
+    int epoch_before;
+    bit [7:0] held_pcps;
+    pcps = '{0, 1, 2, 3, 4, 5, 6, 7};
+    for (int c = 0; c < NumPrios; c++) begin
+      int queue;
+      queue = c < 3 ? PausedQueue : c < 6 ? 69 : 75;
+      env.add_flow(make_flow(0, 1'b0, 0, 1'b1, c, KIND_UNICAST, queue, c));
+    end
+    for (int p = 1; p < NumRu; p++) begin
+      env.add_flow(make_flow(p, 1'b0, 0, 1'b1, 0, KIND_UNICAST, 64 + 8 * (p % 2), 0));
+    end
+    for (int d = NumRu; d < NumPorts; d++) begin
+      env.add_flow(make_flow(d, 1'b0, 0, 1'b1, 0, KIND_UNICAST, 8 * (d - 6) + 1, 1));
+    end
+    env.apply_plan(env.plan);
+    start_watch(10'h300);
+    load_rates(70, 15);
+    fork
+      load(10'h3FF, SIZES_SMALL);
+    join_none
+    env.cycles(600);
+
+    // older frames of the flow wait in queue 67 behind a pause
+    env.stall_ok = 1'b1;
+    env.pause.set(8, 8'h08);
+    send_flow(0, FlowId, 16, pcps, 30, older);
+    env.cycles(200);
+
+    // the entry is staged and removed again while frames of the flow keep arriving
+    window_sent = 1'b0;
+    fork
+      send_window();
+    join_none
+    env.cycles(100);
+    env.stage_flow(0, FlowId, KIND_UNICAST, 66, 2, 0, error);
+    env.stage_flow(0, FlowId, KIND_UNICAST, 66, 2, 0, error, 1'b1);
+    env.commit(10'h001, error, COMMIT_OK);
+    env.wait_applied(env.epoch);
+    $display("flow entry staged and removed in epoch %0d, applied at %0d", env.epoch, cycle_count);
+    report_model_holds();
+    held_pcps = parked_pcps();
+    if (held_pcps != 8'hFF) begin
+      fail($sformatf(
+           "the model parks the PCPs %b of the flow behind queue %0d, expected all",
+           held_pcps,
+           PausedQueue
+           ));
+    end
+    while (!window_sent) env.cycles(16);
+    send_flow(0, FlowId, 16, pcps, 30, later);
+    env.cycles(800);
+    with_pcps(later, held_pcps, parked);
+    check_parked(10'h300, parked, "while older ones waited in queue 67");
+
+    // a PCP entry of the port is refused while the holds of the removal stand
+    epoch_before = env.epoch;
+    env.stage_pcp(0, 7, KIND_UNICAST, 75, 7, 0, error);
+    env.commit(10'h001, error, COMMIT_HOLD_PENDING);
+    env.expect_reg(RegEpoch, epoch_before, 32'hFFFF, "EPOCH after a HOLD_PENDING refusal");
+    env.abort_staging(error);
+
+    // the holds end once queue 67 has sent its older frames
+    env.pause.set(8, 8'h00);
+    while (!env.hold_released({4'd0, 16'(FlowId)})) env.cycles(64);
+    $display("holds of the removal seen ended at %0d", cycle_count);
+    env.stall_ok = 1'b0;
+    loading = 1'b0;
+    env.drain();
+    with_pcps(older, 8'h3F, part);
+    check_sent(8, part, "older frames on port 8");
+    with_pcps(older, 8'hC0, part);
+    check_sent(9, part, "older frames on port 9");
+    with_pcps(window, 8'h3F, part);
+    check_sent(8, part, "frames sent during the commit on port 8");
+    with_pcps(window, 8'hC0, part);
+    check_sent(9, part, "frames sent during the commit on port 9");
+    with_pcps(later, 8'h3F, part);
+    check_sent(8, part, "later frames on port 8");
+    with_pcps(later, 8'hC0, part);
+    check_sent(9, part, "later frames on port 9");
+    with_pcps(later, 8'h3F, part);
+    check_behind(8, older, part, "PCPs 0 to 5");
+    with_pcps(later, 8'hC0, part);
+    check_behind(9, older, part, "PCPs 6 and 7");
+    env.check_counters(10'h3FF, queue_mask('{17, 25}));
+    env.check_empty(queue_mask('{17, 25}));
+  endtask
+endclass
+
+function automatic lub_test make_vcases_test(string name, lub_env env);
+  lub_test_hold_staged_removal hold_staged_removal;
+  case (name)
+    "hold_staged_removal": begin
+      hold_staged_removal = new(env);
+      return hold_staged_removal;
+    end
+    default: return null;
+  endcase
+endfunction
