@@ -7,6 +7,9 @@ class lub_egress_record;
   longint present_cycle;
   longint end_cycle;
   longint in_cycle;
+
+  // the residence bound it was checked against, or -1
+  int bound = -1;
 endclass
 
 typedef struct {
@@ -698,6 +701,7 @@ class lub_scoreboard;
       end
     end
     bound = model.residence_bound(record.port, ahead, lower);
+    record.bound = bound;
     residence = record.present_cycle - record.in_cycle;
     bound_checked++;
     if (bound - residence < bound_worst_margin) bound_worst_margin = bound - residence;

@@ -1338,7 +1338,7 @@ function automatic lub_test make_test(string name, lub_env env);
     "hold_removal_staged_pcp", "hold_removal_split", "drain_with_standing_hold",
         "mcast_drain_return":
     return make_vholds_test(name, env);
-    "hold_staged_removal": return make_vcases_test(name, env);
+    "hold_staged_removal", "mcast_residence_uplink": return make_vcases_test(name, env);
     default: return null;
   endcase
 endfunction

@@ -157,12 +157,195 @@ class lub_test_hold_staged_removal extends lub_test_vholds;
   endtask
 endclass
 
+// lossless frames of class 6 copied to all eight RU ports while every RU port sends lossless
+// frames of 64 to 300 bytes at 95 % of line rate to strict queues of the DU ports, so that copy
+// reads meet uplink reads of a lossless frame; the ports do not show in which bank a cell lands,
+// so the reads cannot be aimed at the copies' bank, and each copy's residence is compared with
+// that of the same size and port with the uplink idle
+class lub_test_mcast_residence_uplink extends lub_test_mcast;
+  function new(lub_env env);
+    super.new(env);
+  endfunction
+
+  localparam int Rounds = 16;
+
+  int sizes[$] = '{64, 65, 127, 128, 129, 256, 777, 1518, 4000, 9215, 9216};
+  int idle_low[int][NumRu];
+  int idle_high[int][NumRu];
+
+  function lub_egress_record copy_record(int port, int id);
+    for (int i = 0; i < env.scoreboard.history[port].size(); i++) begin
+      if (env.scoreboard.history[port][i].id == id) return env.scoreboard.history[port][i];
+    end
+    return null;
+  endfunction
+
+  // cycles from a frame's first beat in to the end of its copies on idle RU ports
+  function int copy_time(int size);
+    return (size + 20) * 32 / 1000 + (size + 20) * 128 / 1000 + 2;
+  endfunction
+
+  // residence of every copy of the frames of each size with the uplink idle
+  task idle_baseline(lub_flow flow);
+    for (int round = 0; round < 2; round++) begin
+      foreach (sizes[i]) begin
+        lub_frame frame;
+        frame = flow_frame(flow, sizes[i]);
+        env.driver[8].put(frame);
+        env.drain(20000);
+        for (int p = 0; p < NumRu; p++) begin
+          lub_egress_record record;
+          int residence;
+          record = copy_record(p, frame.id);
+          if (record == null) begin
+            fail($sformatf("port %0d sent no copy of frame %0d", p, frame.id));
+            continue;
+          end
+          residence = record.present_cycle - record.in_cycle;
+          if (round == 0 || residence < idle_low[i][p]) idle_low[i][p] = residence;
+          if (round == 0 || residence > idle_high[i][p]) idle_high[i][p] = residence;
+        end
+      end
+    end
+  endtask
+
+  // cells the DU ports read for uplink frames that started in a window
+  function longint uplink_cells(longint from, longint to);
+    longint cells;
+    cells = 0;
+    for (int d = NumRu; d < NumPorts; d++) begin
+      foreach (seen_ids[d][i]) begin
+        if (seen_cycles[d][i] < from || seen_cycles[d][i] >= to) continue;
+        cells += cells_of(env.scoreboard.sent[seen_ids[d][i]].size);
+      end
+    end
+    return cells;
+  endfunction
+
+  task body();
+    lub_flow flow;
+    lub_flow own[$];
+    int ids[$];
+    int size_index[$];
+    int delayed;
+    int frames_delayed;
+    int unchecked;
+    int worst_extra;
+    int worst_margin;
+    int jitter;
+    int idle_worst;
+    int loaded_worst;
+    longint total_extra;
+    longint from;
+    longint to;
+    longint cells;
+    flow = make_flow(8, 1'b1, 'h0B10, 1'b1, 6, KIND_MULTICAST, 10, 6, 1);
+    own.push_back(flow);
+    for (int p = 0; p < NumRu; p++) begin
+      env.add_flow(make_flow(p, 1'b0, 0, 1'b1, 6, KIND_UNICAST, p < 4 ? 70 : 78, 6, 1));
+    end
+    lossless_setup(8'h40);
+    env.write(queue_reg(70, QueueCfg), 32'h61);
+    env.write(queue_reg(78, QueueCfg), 32'h61);
+    env.write(RegMcGroup + 16'(4 * 10), 8'hFF);
+    apply_own(own);
+    start_watch(10'h300);
+
+    // every copy alone in the buffer
+    idle_baseline(flow);
+    jitter = 0;
+    idle_worst = 0;
+    foreach (sizes[i]) begin
+      for (int p = 0; p < NumRu; p++) begin
+        if (idle_high[i][p] - idle_low[i][p] > jitter) jitter = idle_high[i][p] - idle_low[i][p];
+        if (idle_high[i][p] > idle_worst) idle_worst = idle_high[i][p];
+      end
+    end
+
+    // the same sizes among lossless uplink frames on every RU port, each frame after the copies
+    // of the one before have ended
+    for (int p = 0; p < NumRu; p++) env.driver[p].rate_percent = 95;
+    fork
+      load(10'h0FF, SIZES_SMALL);
+    join_none
+    env.cycles(2000);
+    from = cycle_count;
+    for (int round = 0; round < Rounds; round++) begin
+      foreach (sizes[i]) begin
+        lub_frame frame;
+        frame = flow_frame(flow, sizes[i]);
+        ids.push_back(frame.id);
+        size_index.push_back(i);
+        env.driver[8].put(frame);
+        env.cycles(copy_time(sizes[i]) + 100);
+      end
+    end
+    to = cycle_count;
+    loading = 1'b0;
+    env.drain(400000);
+    cells = uplink_cells(from, to);
+
+    // each copy against its bound and against the same size and port with the uplink idle
+    delayed = 0;
+    frames_delayed = 0;
+    unchecked = 0;
+    worst_extra = 0;
+    total_extra = 0;
+    worst_margin = 1 << 30;
+    loaded_worst = 0;
+    foreach (ids[f]) begin
+      int delayed_before;
+      delayed_before = delayed;
+      for (int p = 0; p < NumRu; p++) begin
+        lub_egress_record record;
+        int residence;
+        int extra;
+        record = copy_record(p, ids[f]);
+        if (record == null) begin
+          fail($sformatf("port %0d sent no copy of frame %0d", p, ids[f]));
+          continue;
+        end
+        residence = record.present_cycle - record.in_cycle;
+        if (residence > loaded_worst) loaded_worst = residence;
+        if (record.bound < 0) unchecked++;
+        else if (record.bound - residence < worst_margin) worst_margin = record.bound - residence;
+        extra = residence - idle_high[size_index[f]][p];
+        if (extra > 0) begin
+          delayed++;
+          total_extra += extra;
+          if (extra > worst_extra) worst_extra = extra;
+        end
+      end
+      if (delayed > delayed_before) frames_delayed++;
+    end
+    $display("METRIC mcast_residence_uplink_copies=%0d", ids.size() * NumRu);
+    $display("METRIC mcast_residence_uplink_reads_per_kcycle=%0d", cells * 1000 / (to - from));
+    $display("METRIC mcast_residence_uplink_idle_jitter=%0d", jitter);
+    $display("METRIC mcast_residence_uplink_idle_worst=%0d", idle_worst);
+    $display("METRIC mcast_residence_uplink_loaded_worst=%0d", loaded_worst);
+    $display("METRIC mcast_residence_uplink_frames_delayed=%0d", frames_delayed);
+    $display("METRIC mcast_residence_uplink_delayed=%0d", delayed);
+    $display("METRIC mcast_residence_uplink_extra_total=%0d", total_extra);
+    $display("METRIC mcast_residence_uplink_extra_worst=%0d", worst_extra);
+    $display("METRIC mcast_residence_uplink_worst_margin=%0d", worst_margin);
+    if (unchecked != 0) fail($sformatf("%0d copies were not checked against a bound", unchecked));
+    expect_no_lossless_drops();
+    env.check_counters(10'h3FF, '1);
+    env.check_empty();
+  endtask
+endclass
+
 function automatic lub_test make_vcases_test(string name, lub_env env);
   lub_test_hold_staged_removal hold_staged_removal;
+  lub_test_mcast_residence_uplink mcast_residence_uplink;
   case (name)
     "hold_staged_removal": begin
       hold_staged_removal = new(env);
       return hold_staged_removal;
+    end
+    "mcast_residence_uplink": begin
+      mcast_residence_uplink = new(env);
+      return mcast_residence_uplink;
     end
     default: return null;
   endcase
