@@ -432,7 +432,7 @@ Each named port crosses within 1,300 cycles of acceptance when the frames in pro
 Remap holds
 ~~~~~~~~~~~
 
-A staged entry gives a remap hold, so that the order of its flow is kept on every egress port, when its frames have one new destination and the entry had an old queue that is not among the new queues. A destination is a queue, or a multicast group with a class, whose queues are the queue of that class on each member port of the group as staged for the commit, enabled or not. The old queues of an entry are the queues of its old destination under the group memberships in force, or for a flow that had no entry every queue that the port's committed PCP table reaches, where a multicast PCP entry counts as the queue of its class on every RU port. A PCP entry gives a hold keyed by port and PCP. The new destinations of a removed flow entry are those of its PCP fallback, read from the port's PCP table as staged for the commit, so that a PCP entry staged in the same commit is the one its frames will find. A removal gives one hold for each distinct destination that the port's PCP entries reach (a queue, or a group and class in the build with MCAST_EN), keyed by the flow and the set of PCPs whose entries name that destination, with the flow's old queues as the old queues of each. PCP entries that drop reach no destination and give no hold. A flow entry staged and removed again before the commit leaves a log row with no entry in either bank, and that row is the removal of a flow that had no entry, so its old queues are every queue that the port's committed PCP table reaches. Each such hold counts against the holds of its direction (REMAP_FULL), and a destination whose queues include every old queue gives no hold, as for any entry. A hold thus names its key, the commit's epoch, its old queues and its new destination.
+A staged entry gives a remap hold, so that the order of its flow is kept on every egress port, when its frames have one new destination and the entry had an old queue that is not among the new queues. A destination is a queue, or a multicast group with a class, whose queues are the queue of that class on each member port of the group as staged for the commit, enabled or not. The old queues of an entry are the queues of its old destination under the group memberships in force, or for a flow that had no entry every queue that the port's committed PCP table reaches, where a multicast PCP entry counts as the queue of its class on every RU port. A PCP entry gives a hold keyed by port and PCP. The new destinations of a removed flow entry are those of its PCP fallback, read from the port's PCP table as staged for the commit, so that a PCP entry staged in the same commit is the one its frames will find. A removal gives one hold for each distinct destination that the port's PCP entries reach (a queue, or a group and class in the build with MCAST_EN), keyed by the flow and the set of PCPs whose entries name that destination, with the flow's old queues as the old queues of each. PCP entries that drop reach no destination and give no hold. Each such hold counts against the holds of its direction (REMAP_FULL), and a destination whose queues include every old queue gives no hold, as for any entry. A flow entry staged and removed again before the commit leaves a log row with no entry in either bank, and that row is the removal of a flow that had no entry, so its old queues are every queue that the port's committed PCP table reaches. A hold thus names its key, the commit's epoch, its old queues and its new destination.
 
 While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table and match no flow hold) whose epoch is the commit's or a later one wait on the hold instead of entering their queues. A flow hold also takes the frames of its flow that miss the flow table and are bound for its new destination, as after the removal of the flow's entry. A hold of a removal takes only the frames whose PCP is in its set. A multicast frame waits as its copies, one for each member port, which are fixed at its first cell as for every multicast frame, and its cells are returned when its last copy has been read or flushed.
 
