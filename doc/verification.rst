@@ -202,7 +202,7 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - A lossless frame to a group of all eight RU ports, 22 frames of 11 sizes with every egress idle, then 40 frames among lossy traffic at line rate on every port.
      - Every copy checked against its residence bound, and the spread between the first and last copy of a frame (``METRIC mcast_residence_8_copy_spread``).
    * - mcast_residence_uplink
-     - A lossless frame to a group of all eight RU ports, 22 frames of 11 sizes with the uplink idle, then 176 frames of the same sizes, each sent after the copies of the one before have ended, while every RU port sends lossless frames of 64 to 300 bytes at 95 % of line rate to strict queues of the DU ports.
+     - A lossless frame to a group of all eight RU ports, 22 frames of 11 sizes with the uplink idle, then 22 frames of the same sizes and 160 of the eight sizes up to 1,518 bytes, each sent after the copies of the one before have ended, while every RU port sends lossless frames of 64 to 300 bytes at 95 % of line rate to strict queues of the DU ports.
      - Every copy checked against its residence bound, and the residence of each copy against that of the same size and port with the uplink idle (``METRIC mcast_residence_uplink_delayed`` and ``METRIC mcast_residence_uplink_extra_worst``), with the uplink cells read per 1,000 cycles.
    * - mcast_drain_loaded
      - RU port 5 paused with copies of four groups and unicast frames queued, drained by a commit while the other RU ports send at line rate, frames to it while disabled, then enabled again.
@@ -407,6 +407,7 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
 
 The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold and mcast_drain_return were added after that run. With the design that gives a removal one hold per destination and makes a disabling commit wait for the holds bound to its queues, they and the other 37 tests that the filter ``recfg|remap|hold|mcast|drain|review`` selects were run on the simulator, two and three at a time, and all passed. On the design before that change the first three failed on the order of the removed flow and on the application of the drain, as they should. The four were also run under Verilator from one build with the seeds of the test list. hold_removal_staged_pcp, hold_removal_split and mcast_drain_return passed, with 13, 28 and 9 seconds of processor time, and drain_with_standing_hold failed on an assertion of the design (see Known issues).
 
+
 Known issues
 ------------
 
@@ -489,5 +490,5 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Copy headroom is shared by the lossless classes of an RU port, so a lossless copy can be refused while the XOFF of its own port-priority is clear, when other port-priorities have filled the headroom and its own PP_COPIES is below its threshold. A COPY_HEADROOM raised while fewer descriptors than the increase are free can also refuse a lossless copy without XOFF, as the specification states.
      - The copy budgets are per RU port, and XOFF is per ingress port-priority.
    * - \-
-     - The ports do not show in which bank a cell lands, so no test aims uplink reads at the bank of a frame's copies. In mcast_residence_uplink (make test) the DU ports read 0.59 lossless uplink cells per cycle. 235 of the 1,408 copies (in 49 of the 176 frames) left one cycle later than with the uplink idle, and none later than that. The three cycles that the downlink residence budget allows for retried copy reads are therefore not shown in full.
+     - The ports do not show in which bank a cell lands, so no test aims uplink reads at the bank of a frame's copies. In mcast_residence_uplink (make test) the DU ports read 0.59 lossless uplink cells per cycle. 221 of the 1,456 copies (in 46 of the 182 frames) left one cycle later than with the uplink idle, and none later than that. The three cycles that the downlink residence budget allows for retried copy reads are therefore not shown in full.
      - Bank collisions are left to chance. Every copy stayed within its bound, with 16 cycles to spare at worst.

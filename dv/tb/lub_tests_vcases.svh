@@ -167,7 +167,9 @@ class lub_test_mcast_residence_uplink extends lub_test_mcast;
     super.new(env);
   endfunction
 
-  localparam int Rounds = 16;
+  localparam int Rounds = 2;
+  localparam int ShortRounds = 20;
+  localparam int ShortSizes = 8;
 
   int sizes[$] = '{64, 65, 127, 128, 129, 256, 777, 1518, 4000, 9215, 9216};
   int idle_low[int][NumRu];
@@ -263,21 +265,23 @@ class lub_test_mcast_residence_uplink extends lub_test_mcast;
     end
 
     // the same sizes among lossless uplink frames on every RU port, each frame after the copies
-    // of the one before have ended
+    // of the one before have ended, and then more rounds of the sizes up to 1,518 bytes, since
+    // only the first read of a copy shows in its residence
     for (int p = 0; p < NumRu; p++) env.driver[p].rate_percent = 95;
     fork
       load(10'h0FF, SIZES_SMALL);
     join_none
     env.cycles(2000);
     from = cycle_count;
-    for (int round = 0; round < Rounds; round++) begin
+    for (int round = 0; round < Rounds + ShortRounds; round++) begin
       foreach (sizes[i]) begin
         lub_frame frame;
+        if (round >= Rounds && i >= ShortSizes) continue;
         frame = flow_frame(flow, sizes[i]);
         ids.push_back(frame.id);
         size_index.push_back(i);
         env.driver[8].put(frame);
-        env.cycles(copy_time(sizes[i]) + 100);
+        env.cycles(copy_time(sizes[i]) + 60);
       end
     end
     to = cycle_count;
