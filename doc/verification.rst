@@ -407,6 +407,7 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
 
 The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold and mcast_drain_return were added after that run. With the design that gives a removal one hold per destination and makes a disabling commit wait for the holds bound to its queues, they and the other 37 tests that the filter ``recfg|remap|hold|mcast|drain|review`` selects were run on the simulator, two and three at a time, and all passed. On the design before that change the first three failed on the order of the removed flow and on the application of the drain, as they should. The four were also run under Verilator from one build with the seeds of the test list. hold_removal_staged_pcp, hold_removal_split and mcast_drain_return passed, with 13, 28 and 9 seconds of processor time, and drain_with_standing_hold failed on an assertion of the design (see Known issues).
 
+The tests hold_staged_removal and mcast_residence_uplink were added after that, with the model taking a flow entry staged and removed again before the commit as a removal. They and the other 38 tests, top-level and unit, that the filter ``recfg|remap|hold|mcast`` selects were run on the simulator three at a time and all passed, and so did stage_errors, cov_classify and lean_cov_classify. mcast_residence_uplink was then shortened to 182 frames and run again alone, and passed. With the model before that change, hold_staged_removal fails as it should: the model gives the staged and removed entry no hold, expects the commit of the PCP entry to be accepted where it is refused with HOLD_PENDING, and reports the parked frames as lost or out of order in queues 69 and 75. Under Verilator, each from a build of its own with the seed of the test list, hold_staged_removal passed with 17 seconds of processor time and mcast_residence_uplink with 91 seconds (365 seconds of wall time on a loaded machine, against its limit of 600). There mcast_residence_uplink saw 330 copies in 65 frames leave one cycle later than with the uplink idle, and none later, since the random stream of the load differs from the simulator's.
 
 Known issues
 ------------
