@@ -42,7 +42,7 @@ Each frame carries the ingress port and a unique frame number in its source MAC 
 Reference model
 ---------------
 
-``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. The removal of a flow entry gives one hold for each distinct destination of its port's PCP entries as staged for the commit, which parks only the frames whose PCP names that destination. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
+``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. The removal of a flow entry gives one hold for each distinct destination of its port's PCP entries as staged for the commit, which parks only the frames whose PCP names that destination. A log row of a flow entry staged and removed again before the commit is taken as such a removal, with the queues of the port's committed PCP table as its old queues. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
 
 Checks
 ------
@@ -183,6 +183,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - hold_removal_split
      - Under load, an uplink flow's entry removed while the PCP entries of its port name three queues on two DU ports, and a downlink flow's entry removed while they name a queue and a group, each with the older frames in a paused queue and frames sent with every PCP. Then 14 flow moves stand behind a pause and a removal that needs three more holds is committed.
      - No newer frame or copy leaves while older ones wait, the older frames leave ahead of the newer ones of each PCP set, each destination gets the frames of its set in order, and the removal is refused with REMAP_FULL with EPOCH and the staging log unchanged, then accepted once the 14 holds have ended.
+   * - hold_staged_removal
+     - Under load, an uplink flow without an entry sent with every PCP while the PCP entries of its port name three queues on two DU ports and its older frames wait in a paused queue. Its entry is staged and removed again in one staging log and committed while its frames arrive, and then a PCP entry of its port is staged and committed while the holds stand.
+     - The model gives one hold for each of the three destinations, no newer frame leaves while older ones wait, the newer frames leave each port after the older ones, per-flow order, and the PCP entry is refused with HOLD_PENDING with EPOCH unchanged.
    * - drain_with_standing_hold
      - Under load, a downlink flow moved from a paused queue of RU port 2 to a queue of RU port 1, and then another to a group of RU ports 1 and 3, and in each case port 1 drained while the hold stands.
      - APPLIED_EPOCH stays short of the drain for 2,000 cycles while the pause lasts. After the wait, the older frames have left, no newer frame leaves port 1, the group's copies reach port 3 in order, QUEUE_DEPTH, QUEUE_FRAMES and COPY_USED of port 1 read zero, and with the load stopped FREE_CELLS reads 16,384 and MC_CELLS zero.
@@ -198,6 +201,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - mcast_residence_8
      - A lossless frame to a group of all eight RU ports, 22 frames of 11 sizes with every egress idle, then 40 frames among lossy traffic at line rate on every port.
      - Every copy checked against its residence bound, and the spread between the first and last copy of a frame (``METRIC mcast_residence_8_copy_spread``).
+   * - mcast_residence_uplink
+     - A lossless frame to a group of all eight RU ports, 22 frames of 11 sizes with the uplink idle, then 22 frames of the same sizes and 160 of the eight sizes up to 1,518 bytes, each sent after the copies of the one before have ended, while every RU port sends lossless frames of 64 to 300 bytes at 95 % of line rate to strict queues of the DU ports.
+     - Every copy checked against its residence bound, and the residence of each copy against that of the same size and port with the uplink idle (``METRIC mcast_residence_uplink_delayed`` and ``METRIC mcast_residence_uplink_extra_worst``), with the uplink cells read per 1,000 cycles.
    * - mcast_drain_loaded
      - RU port 5 paused with copies of four groups and unicast frames queued, drained by a commit while the other RU ports send at line rate, frames to it while disabled, then enabled again.
      - Zero QUEUE_DEPTH of the port's queues after the wait, 16,384 FREE_CELLS once the load stops, and the cycles from the end of the commit call to the applied epoch (``METRIC mcast_drain_return_cycles``).
@@ -455,6 +461,8 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
 
 The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold and mcast_drain_return were added after that run. With the design that gives a removal one hold per destination and makes a disabling commit wait for the holds bound to its queues, they and the other 37 tests that the filter ``recfg|remap|hold|mcast|drain|review`` selects were run on the simulator, two and three at a time, and all passed. On the design before that change the first three failed on the order of the removed flow and on the application of the drain, as they should. The four were also run under Verilator from one build with the seeds of the test list. hold_removal_staged_pcp, hold_removal_split and mcast_drain_return passed, with 13, 28 and 9 seconds of processor time, and drain_with_standing_hold failed on an assertion of the design (see Known issues).
 
+The tests hold_staged_removal and mcast_residence_uplink were added after that, with the model taking a flow entry staged and removed again before the commit as a removal. They and the other 38 tests, top-level and unit, that the filter ``recfg|remap|hold|mcast`` selects were run on the simulator three at a time and all passed, and so did stage_errors, cov_classify and lean_cov_classify. mcast_residence_uplink was then shortened to 182 frames and run again alone, and passed. With the model before that change, hold_staged_removal fails as it should: the model gives the staged and removed entry no hold, expects the commit of the PCP entry to be accepted where it is refused with HOLD_PENDING, and reports the parked frames as lost or out of order in queues 69 and 75. Under Verilator, each from a build of its own with the seed of the test list, hold_staged_removal passed with 17 seconds of processor time and mcast_residence_uplink with 91 seconds (365 seconds of wall time on a loaded machine, against its limit of 600). There mcast_residence_uplink saw 330 copies in 65 frames leave one cycle later than with the uplink idle, and none later, since the random stream of the load differs from the simulator's.
+
 Known issues
 ------------
 
@@ -543,11 +551,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Copy headroom is shared by the lossless classes of an RU port, so a lossless copy can be refused while the XOFF of its own port-priority is clear, when other port-priorities have filled the headroom and its own PP_COPIES is below its threshold. A COPY_HEADROOM raised while fewer descriptors than the increase are free can also refuse a lossless copy without XOFF, as the specification states.
      - The copy budgets are per RU port, and XOFF is per ingress port-priority.
    * - \-
-     - No test drives eight lossless multicast copies while the uplink reads the same bank, so the allowance of the downlink residence budget for retried copy reads is argued but not shown.
-     - tx_dl_copies runs with the buffer taking every read, and mcast_residence_8 does not aim uplink reads at the copies' bank.
+     - The ports do not show in which bank a cell lands, so no test aims uplink reads at the bank of a frame's copies. In mcast_residence_uplink (make test) the DU ports read 0.59 lossless uplink cells per cycle. 221 of the 1,456 copies (in 46 of the 182 frames) left one cycle later than with the uplink idle, and none later than that. The three cycles that the downlink residence budget allows for retried copy reads are therefore not shown in full.
+     - Bank collisions are left to chance. Every copy stayed within its bound, with 16 cycles to spare at worst.
    * - \-
      - The gate-level run (make gls) covers one top-level test at a time, smoke_ul and smoke_dl so far, of the default build on the netlist before layout, with zero delays and no timing checks, and is outside CI. The lean build has no netlist run.
      - No layout of the full design exists, so there is neither a routed netlist nor delays to simulate. A run of the full netlist takes about six minutes and 3.6 GB.
    * - \-
-     - For a log row of a flow that has no entry in either bank (a flow entry staged and removed again before the commit), the reference model gives a hold only when the port's PCP entries name one destination, where the specification treats the row as a removal with one hold for each destination.
-     - The model keeps the older rule for that case. No test stages and removes a flow entry in one log.
+     - A flow entry staged and removed again before the commit gives the holds of a removal, so its frames are parked until its old queues drain and its holds count toward REMAP_FULL and HOLD_PENDING, although its destination does not change.
+     - The staging log keeps no record that the flow ends where it began, so the specification treats the row as the removal of a flow that had no entry (hold_staged_removal).
