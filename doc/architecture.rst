@@ -144,7 +144,7 @@ Memories
      - 380 x 64 bits
      - one read and one write
 
-Every array over 4,096 bits is a RAM wrapper that synthesis maps to a macro.
+Every array over 4,096 bits is a RAM wrapper that synthesis maps to a macro. The single-port wrapper tiles fakeram7_64x256. The one-read one-write wrapper tiles fakeregfile_64x64 or fakeregfile_32x46, whichever gives the array less area by the macros' abstracts.
 
 Merge FIFO depth
 ----------------

@@ -438,8 +438,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - lub_buf (130,682 cells, 256 RAM macros) and lub_qm (48,612 cells, 640 register-file macros) have not been laid out, at full or reduced size.
      - The cell and bank counts of lub_buf come from the package, not from parameters, so a reduced size needs a change to the design. lub_qm can be built with fewer cells (parameter CELLS). The RAM abstracts of both have the pin fault of lub_cls, and there was no time for a layout of either.
    * - \-
-     - The RAM wrappers build the arrays of lub_cls, lub_alloc, lub_csr and lub_qm from fakeregfile_128x64 and those of lub_buf from fakeram7_256x256, whose abstracts put M4 pins 0.024 um from their own M4 straps, which no router can clear. The platform's fakeregfile_64x64 and fakeram7_64x256 keep the spacing.
-     - A change of the wrappers' macro choice is a design change that has not been made.
+     - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal.
+     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, which keeps them 0.073 um from the straps of fakeram7_64x256.
    * - \-
      - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.

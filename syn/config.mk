@@ -7,8 +7,8 @@ export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))lub_top.sdc
 
 # register files and single-port RAMs behind the RAM wrappers; they have no GDS
-export ADDITIONAL_LEFS = $(addprefix $(PLATFORM_DIR)/lef/,fakeram7_256x256.lef fakeregfile_128x64.lef fakeregfile_32x46.lef)
-export ADDITIONAL_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/,fakeram7_256x256.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
+export ADDITIONAL_LEFS = $(addprefix $(PLATFORM_DIR)/lef/,fakeram7_64x256.lef fakeregfile_64x64.lef fakeregfile_32x46.lef)
+export ADDITIONAL_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/,fakeram7_64x256.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # the platform's halo; one of 2 um left more faults at the macro pins
@@ -35,10 +35,10 @@ export SKIP_INCREMENTAL_REPAIR ?= 1
 # macro pins on the M4 and M5 tracks
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_align.tcl
 
-# Of the 210 pins of fakeregfile_128x64, 52 face one of the macro's own M4 power straps 0.024 um away
-# (131 of the 523 of fakeram7_256x256), where M4 keeps 0.072 um from wide metal. The rounds of the
-# router leave thousands of faults at these pins, and the exact solver at the end of the route clears
-# most of them, so the rounds are held to eight on the units built from these macros.
+# The register files keep 0.072 um between their M4 pins and their own M4 power straps, but 131 of
+# the 521 pins of fakeram7_64x256 come to 0.060 um of a strap, where M4 keeps 0.072 um from wide
+# metal. The rounds of the router are held to eight on the units built from macros, and the exact
+# solver at the end of the route takes what they leave.
 MACRO_PIN_UNITS = lub_cls lub_alloc lub_buf lub_qm
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_PIN_UNITS)),)
 export DETAILED_ROUTE_END_ITERATION = 8

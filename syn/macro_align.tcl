@@ -1,9 +1,9 @@
 # The register-file and RAM macros have their pins on M4 along one edge, on a pitch of three M4
-# tracks. On fakeregfile_128x64 and fakeram7_256x256 the M4 power straps begin one spacing inside
-# the pins, and a via centred on a pin reaches past it to within 0.013 um of a strap. Each placed
-# macro is therefore moved by less than one track until its pin edge lies on an M5 track and every
-# pin centre on an M4 track, so that vias sit on the macro edge with their M4 enclosure inside the
-# pin.
+# tracks, and their M4 power straps begin 0.096 um inside that edge. A via centred on a pin brings
+# its M4 enclosure to within 0.055 um of a strap (0.061 um on the register files), where M4 keeps
+# 0.072 um from wide metal. Each placed macro is therefore moved by less than one track until its
+# pin edge lies on an M5 track and every pin centre on an M4 track, so that vias sit on the macro
+# edge, 0.073 um from the straps.
 set block [ord::get_db_block]
 
 proc track_pattern {block layer_name axis} {

@@ -47,13 +47,13 @@ module lub_ram_1r1w #(
   end else begin : g_macros
 `ifdef LUB_RAM_MACROS
 
-    // register files of the platform, areas in thousandths of a square micron
-    localparam int unsigned LARGE_DEPTH = 128;
+    // register files of the platform, abstract areas in thousandths of a square micron
+    localparam int unsigned LARGE_DEPTH = 64;
     localparam int unsigned LARGE_WIDTH = 64;
-    localparam int unsigned LARGE_AREA = 275188;
+    localparam int unsigned LARGE_AREA = 234080;
     localparam int unsigned SMALL_DEPTH = 32;
     localparam int unsigned SMALL_WIDTH = 46;
-    localparam int unsigned SMALL_AREA = 82413;
+    localparam int unsigned SMALL_AREA = 102144;
 
     localparam int unsigned LARGE_TILES =
         ((DEPTH + LARGE_DEPTH - 1) / LARGE_DEPTH) * ((WIDTH + LARGE_WIDTH - 1) / LARGE_WIDTH);
@@ -112,7 +112,7 @@ module lub_ram_1r1w #(
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end else begin : g_large
-          fakeregfile_128x64 u_macro (
+          fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (tile_rd_en),
               .raddr_in (tile_rd_addr),

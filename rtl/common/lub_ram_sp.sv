@@ -43,8 +43,8 @@ module lub_ram_sp #(
   end else begin : g_macros
 `ifdef LUB_RAM_MACROS
 
-    // tiles of fakeram7_256x256
-    localparam int unsigned TILE_DEPTH = 256;
+    // tiles of fakeram7_64x256
+    localparam int unsigned TILE_DEPTH = 64;
     localparam int unsigned TILE_WIDTH = 256;
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned DEPTH_TILES = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
@@ -69,7 +69,7 @@ module lub_ram_sp #(
 
     for (genvar row = 0; row < DEPTH_TILES; row++) begin : g_row
       for (genvar column = 0; column < WIDTH_TILES; column++) begin : g_column
-        fakeram7_256x256 u_macro (
+        fakeram7_64x256 u_macro (
             .clk    (clk_i),
             .ce_in  (en_i && (32'(select) == row)),
             .we_in  (wr_i),

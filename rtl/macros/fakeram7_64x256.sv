@@ -1,13 +1,13 @@
-module fakeram7_256x256 (
+module fakeram7_64x256 (
     input  logic         clk,
     input  logic         ce_in,
     input  logic         we_in,
-    input  logic [  7:0] addr_in,
+    input  logic [  5:0] addr_in,
     input  logic [255:0] wd_in,
     output logic [255:0] rd_out
 );
 
-  logic [255:0] mem_q[256];
+  logic [255:0] mem_q[64];
 
   // the read data is left unknown on write and idle cycles, which the platform does not specify
   always_ff @(posedge clk) begin
