@@ -3,7 +3,9 @@
 module lub_buf
   import lub_pkg::*;
 #(
-    parameter int unsigned TAG_W = PORT_W
+    parameter  int unsigned TAG_W      = PORT_W,
+    parameter  int unsigned ROWS       = BANK_ROWS,
+    localparam int unsigned ROW_ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -115,21 +117,28 @@ module lub_buf
     end
   end
 
+  // rows within the row field of a cell pointer
+  if (ROWS > BANK_ROWS) begin : g_rows_check
+    $error("lub_buf: ROWS exceeds the row field of a cell pointer");
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign bank_wdata[b] = bank_from_hold_q[b] ? held_data_q[bank_dir_q[b]] : wr_data_q[bank_dir_q[b]];
 
     lub_ram_sp #(
-        .DEPTH(BANK_ROWS),
+        .DEPTH(ROWS),
         .WIDTH(CELL_W)
     ) u_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .en_i     (bank_en_q[b]),
         .wr_i     (bank_we_q[b]),
-        .addr_i   (bank_row_q[b]),
+        .addr_i   (ROW_ADDR_W'(bank_row_q[b])),
         .wr_data_i(bank_wdata[b]),
         .rd_data_o(bank_rdata[b])
     );
+
+    `LUB_ASSERT(RowInRange, bank_en_q[b] |-> (32'(bank_row_q[b]) < ROWS))
   end
 
   for (genvar d = 0; d < NUM_DIRS; d++) begin : g_return
