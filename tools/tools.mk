@@ -31,6 +31,10 @@ synth:
 # layout of each unit through the stock flow, with the router in place of openroad, smallest first,
 # outside CI; the port delays follow the clock tree of the unit from the floorplan on
 PNR_UNITS ?= lub_sched lub_rx lub_alloc lub_cls lub_tx lub_adm lub_merge lub_buf lub_recfg lub_csr lub_qm
+# parameters of the units laid out at a reduced size, given to synthesis in place of the default build's
+PNR_PARAMS_lub_buf ?= ROWS=64
+PNR_PARAMS_lub_qm ?= CELLS=1024
+pnr_params = $(if $(PNR_PARAMS_$(1)),$(PNR_PARAMS_$(1)),$(lub_PARAMS))
 pnr_dir = $(BUILD)/pnr/$(1)
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(call pnr_dir,$(1))) DESIGN_NAME=$(1) \
@@ -47,7 +51,7 @@ pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(call pnr_dir,$*)
 	@mkdir -p $(call pnr_dir,$*)/synth
-	@$(SYNTH) $* $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(lub_PARAMS) \
+	@$(SYNTH) $* $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(call pnr_params,$*) \
 	  > $(call pnr_dir,$*)/synth/synth.log 2>&1 || { echo "pnr $*: synthesis failed"; exit 1; }
 	@! grep '^Warning: \[SDC-' $(call pnr_dir,$*)/synth/synth.log || { echo "pnr $*: the constraints do not fit"; exit 1; }
 	@status=passed; \
