@@ -211,7 +211,7 @@ The uplink merge wait is that of eight RU ports closing 16 cells in two cycles. 
 Synthesis
 ---------
 
-Synthesis of the full-size default build at the slow corner (``make synth``) gave the worst setup path of each unit below, with ideal clocks and wires estimated by fan-out, before repair. A path belongs to the unit of its end point. The clock of 2,500 ps is missed, as listed under Known issues in the Lubumbashi-TM verification plan. The reports list failing end points only, so a unit without one is given with a slack of 0 ps or more.
+Synthesis of the full-size default build at the slow corner (``make synth``) gave the worst setup path of each unit below, with ideal clocks and wires estimated by fan-out, before repair, before the RAM wrappers moved to the smaller macros. A path belongs to the unit of its end point. The clock of 2,500 ps is missed, as listed under Known issues in the Lubumbashi-TM verification plan. The reports list failing end points only, so a unit without one is given with a slack of 0 ps or more.
 
 .. list-table::
    :header-rows: 1

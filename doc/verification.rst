@@ -423,23 +423,17 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision f2e2606): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
      - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
    * - \-
-     - The layout of lub_cls (make pnr-lub_cls) ends with 25 routing faults on M5 and V4, four of its nets touch others, and the extraction refuses it, so its slacks come from parasitics estimated on the placement. It misses WC setup by 1.7 ps on an output, WC hold by 35.1 ps at the first lookup stage and BC hold by 116.2 ps on its outputs.
-     - 52 of the 210 pins of the platform's fakeregfile_128x64 abstract face its own M4 power straps 0.024 um away, where M4 keeps 0.072 um from wide metal. Eight rounds of the router left 2,839 faults, 2,168 of them metal spacing on M4 at the macro pins, and its exact solver cleared all but 25. No further routing call was run.
-   * - \-
-     - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 57.0 ps, lub_tx by 110.1 ps, lub_csr by 143.3 ps, lub_merge by 149.2 ps, lub_cls by 116.2 ps, lub_adm by 136.8 ps, lub_recfg by 153.9 ps) and input ports are padded for WC hold beyond need.
+     - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 57.0 ps, lub_tx by 110.1 ps, lub_csr by 143.3 ps, lub_merge by 149.2 ps, lub_cls by 138.0 ps, lub_adm by 136.8 ps, lub_recfg by 153.9 ps, lub_buf by 192.4 ps, lub_qm by 144.3 ps) and input ports are padded for WC hold beyond need. A path from port to port is launched at the slow tree's latency and captured at the fast tree's, so that of lub_buf from wr_ptr_i to read_banks_o misses WC setup by 131.2 ps, 230 ps of the period going to the difference.
      - The router gives a virtual clock one latency across the corners of one mode, and an SDC file cannot set one per corner. A mode for each corner would give each its own, but the flow scripts define both corners in one mode, and this was not tried.
    * - \-
-     - In the layouts (make pnr) registers miss hold: in lub_recfg by 107.3 ps at WC and 19.0 ps at BC, in lub_csr by 85.9 ps at WC and 18.1 ps at BC (its counter macros' write pins by 32.5 ps), in lub_merge by 71.7 ps at WC and 11.1 ps at BC, in lub_adm by 101.0 ps at WC and 35.3 ps at BC, in lub_tx by 42.3 ps at WC and 22.9 ps at BC, in lub_cls by 35.1 ps at WC and 19.0 ps at BC, and in lub_rx by 11.6 ps at BC. The outputs of lub_adm also miss WC hold, by up to 41.8 ps.
+     - In the layouts (make pnr) registers miss hold: in lub_recfg by 107.3 ps at WC and 19.0 ps at BC, in lub_csr by 85.9 ps at WC and 18.1 ps at BC (its counter macros' write pins by 32.5 ps), in lub_merge by 71.7 ps at WC and 11.1 ps at BC, in lub_adm by 101.0 ps at WC and 35.3 ps at BC, in lub_tx by 42.3 ps at WC and 22.9 ps at BC, in lub_cls by 8.8 ps at WC and 17.7 ps at BC, in lub_alloc by 2.9 ps at WC and 15.4 ps at BC (its macros' read-address pins), in lub_buf by 142.8 ps at WC and 40.3 ps at BC, in lub_qm by 97.5 ps at WC (its macros' write-data pins) and 26.2 ps at BC, and in lub_rx by 11.6 ps at BC. The outputs of lub_adm also miss WC hold, by up to 41.8 ps.
      - Hold is repaired at the clock tree only, since the flow's repair after global routing is skipped (SKIP_INCREMENTAL_REPAIR), and the start points of these paths were not traced.
    * - \-
-     - The layout of lub_alloc (make pnr-lub_alloc) does not route: 3,947 faults after four rounds and the exact solver, 2,194 of them cut spacing on V4 at the pins of its 128 register-file macros, and some nets unrouted. By global-route estimates it misses WC hold by 12.1 ps at the bank-read register and BC hold by 8.7 ps at the macros' read-address pins.
-     - The macros have the pin fault of lub_cls, and the router names wires over the macros and the supply straps across the channels between them. Two layouts were made, and wider channels or a macro placement that lets buses go round were not tried.
+     - lub_buf and lub_qm are laid out only at a reduced size, lub_buf with 64 rows a bank (make pnr-lub_buf, ROWS=64, 111,321 cells and 64 macros) and lub_qm with 1,024 buffer cells (make pnr-lub_qm, CELLS=1024, 37,919 cells and 128 macros). At full size they have 215,569 cells with 1,024 macros and 70,308 cells with 2,048 macros.
+     - The rows set only the macros and the row multiplexers of lub_buf, and its bank multiplexers and data registers for 1,024-bit cells stay at full size. No layout at full size was tried.
    * - \-
-     - lub_buf (130,682 cells, 256 RAM macros) and lub_qm (48,612 cells, 640 register-file macros) have not been laid out, at full or reduced size.
-     - The cell and bank counts of lub_buf come from the package, not from parameters, so a reduced size needs a change to the design. lub_qm can be built with fewer cells (parameter CELLS). The RAM abstracts of both have the pin fault of lub_cls, and there was no time for a layout of either.
-   * - \-
-     - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal.
-     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, which keeps them 0.073 um from the straps of fakeram7_64x256.
+     - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,008 um². The layout of lub_csr was made with the former macros and not since.
+     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and lub_cls, lub_alloc, lub_buf and lub_qm were then routed with no faults.
    * - \-
      - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
