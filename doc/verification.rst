@@ -420,8 +420,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision f2e2606): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out.
-     - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision 095027b): worst setup slack -4,782.6 ps at the slow corner over 21,331 failing endpoints, 16,147 of them in the downlink queue manager. The worst path runs from the ring head of an allocator bank through an adder to the write address of its 32 register-file macros, whose unbuffered fan-out the figure before repair charges in full. The layout estimate of the synthesis tool meets the clock by 97 ps. The full design is not laid out.
+     - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to -304.7 ps over 4,267 (revision f2e2606). The smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. The layout of lub_alloc meets WC setup by 145.8 ps after repair.
    * - \-
      - In make pnr the port delays of a unit count from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones), so output ports miss BC hold (lub_rx by 57.0 ps, lub_tx by 110.1 ps, lub_csr by 143.3 ps, lub_merge by 149.2 ps, lub_cls by 138.0 ps, lub_adm by 136.8 ps, lub_recfg by 153.9 ps, lub_buf by 192.4 ps, lub_qm by 144.3 ps) and input ports are padded for WC hold beyond need. A path from port to port is launched at the slow tree's latency and captured at the fast tree's, so that of lub_buf from wr_ptr_i to read_banks_o misses WC setup by 131.2 ps, 230 ps of the period going to the difference.
      - The router gives a virtual clock one latency across the corners of one mode, and an SDC file cannot set one per corner. A mode for each corner would give each its own, but the flow scripts define both corners in one mode, and this was not tried.
