@@ -482,23 +482,17 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision f2e2606): worst setup slack -304.7 ps at the slow corner over 4,267 failing endpoints, worst from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, then the queue shaper sums, the lossless copy counts of admission and the allocator free counts. The layout estimate of the synthesis tool meets the clock by 41 ps. The full design is not laid out. On revision 44e0ff1 make synth gave -576.6 ps over 6,171 failing endpoints (total -809.2 ns), 3,376 of them in the remap holds of lub_recfg, 2,032 in the schedulers and 754 in the downlink queue manager, worst from the hold counts to the hold masks of lub_recfg (m_need_q to mask_q), and the layout estimate met the clock by 90.7 ps.
-     - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, the best figure, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to this figure.
+     - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision 095027b): worst setup slack -4,782.6 ps at the slow corner over 21,331 failing endpoints, 16,147 of them in the downlink queue manager. The worst path runs from the ring head of an allocator bank through an adder to the write address of its 32 register-file macros, whose unbuffered fan-out the figure before repair charges in full. The layout estimate of the synthesis tool meets the clock by 97 ps. The full design is not laid out.
+     - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to -304.7 ps over 4,267 (revision f2e2606). The smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. The layout of lub_alloc meets WC setup by 145.8 ps after repair.
    * - \-
-     - The layout of lub_cls (make pnr-lub_cls) ends with 25 routing faults on M5 and V4, four of its nets touch others, and the extraction refuses it, so its slacks come from parasitics estimated on the placement. It misses WC setup by 1.7 ps on an output, WC hold by 35.1 ps at the first lookup stage and BC hold by 116.2 ps on its outputs.
-     - 52 of the 210 pins of the platform's fakeregfile_128x64 abstract face its own M4 power straps 0.024 um away, where M4 keeps 0.072 um from wide metal. Eight rounds of the router left 2,839 faults, 2,168 of them metal spacing on M4 at the macro pins, and its exact solver cleared all but 25. No further routing call was run.
+     - The layouts of lub_cls and lub_alloc (revision 366c0e0) and of lub_buf and lub_qm at reduced size (revision 095027b) count the port delays from a virtual clock with one latency for both corners and repair hold at the clock tree only. They miss hold at WC (lub_cls by 8.8 ps, lub_alloc by 2.9 ps, lub_buf by 142.8 ps, lub_qm by 97.5 ps) and at BC (lub_cls by 138.0 ps, lub_alloc by 15.4 ps, lub_buf by 192.4 ps, lub_qm by 144.3 ps, the worst of each on its outputs), and lub_buf misses WC setup by 131.2 ps from port to port (wr_ptr_i to read_banks_o), where the launch takes the slow tree's latency and the capture the fast tree's.
+     - They were laid out before the port delays were counted from a register's clock and hold was repaired again on the global routes, and have not been laid out since. The layout of lub_csr was made with the former macros.
    * - \-
-     - The layouts of lub_cls and lub_alloc (make pnr, revision 4cab46c) count the port delays from a virtual clock with one latency for both corners (the fast tree's for early arrivals, the slow tree's for late ones) and repair hold at the clock tree only. Inputs at WC are thus launched at the fast tree's latency and outputs at BC captured at the slow tree's, and lub_cls misses WC hold by 35.1 ps from in_cell_i and BC hold by 116.2 ps on its outputs. Its registers miss BC hold by up to 19.0 ps, where the hold repair stopped at its buffer limit.
-     - Neither unit routes clean, and neither was laid out again with the port delays on a register's clock and the hold repair on the global routes.
+     - lub_buf and lub_qm are laid out only at a reduced size, lub_buf with 64 rows a bank (make pnr-lub_buf, ROWS=64, 111,321 cells and 64 macros) and lub_qm with 1,024 buffer cells (make pnr-lub_qm, CELLS=1024, 37,919 cells and 128 macros). At full size they have 215,569 cells with 1,024 macros and 70,308 cells with 2,048 macros.
+     - The rows set only the macros and the row multiplexers of lub_buf, and its bank multiplexers and data registers for 1,024-bit cells stay at full size. No layout at full size was tried.
    * - \-
-     - The layout of lub_alloc (make pnr-lub_alloc) does not route: 3,947 faults after four rounds and the exact solver, 2,194 of them cut spacing on V4 at the pins of its 128 register-file macros, and some nets unrouted. By global-route estimates it misses WC hold by 12.1 ps at the bank-read register and BC hold by 8.7 ps at the macros' read-address pins.
-     - The macros have the pin fault of lub_cls, and the router names wires over the macros and the supply straps across the channels between them. Two layouts were made, and wider channels or a macro placement that lets buses go round were not tried.
-   * - \-
-     - lub_buf (130,682 cells, 256 RAM macros) and lub_qm (48,612 cells, 640 register-file macros) have not been laid out, at full or reduced size.
-     - The cell and bank counts of lub_buf come from the package, not from parameters, so a reduced size needs a change to the design. lub_qm can be built with fewer cells (parameter CELLS). The RAM abstracts of both have the pin fault of lub_cls, and there was no time for a layout of either.
-   * - \-
-     - The RAM wrappers build the arrays of lub_cls, lub_alloc, lub_csr and lub_qm from fakeregfile_128x64 and those of lub_buf from fakeram7_256x256, whose abstracts put M4 pins 0.024 um from their own M4 straps, which no router can clear. The platform's fakeregfile_64x64 and fakeram7_64x256 keep the spacing.
-     - A change of the wrappers' macro choice is a design change that has not been made.
+     - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,008 um². The layout of lub_csr was made with the former macros and not since.
+     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and lub_cls, lub_alloc, lub_buf and lub_qm were then routed with no faults.
    * - \-
      - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.

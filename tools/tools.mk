@@ -67,6 +67,10 @@ gls:
 # layout of each unit through the stock flow, with the router in place of openroad, smallest first,
 # outside CI; the port delays count from the clock at a register of the unit
 PNR_UNITS ?= lub_sched lub_rx lub_alloc lub_cls lub_tx lub_adm lub_merge lub_buf lub_recfg lub_csr lub_qm
+# parameters of the units laid out at a reduced size, given to synthesis in place of the default build's
+PNR_PARAMS_lub_buf ?= ROWS=64
+PNR_PARAMS_lub_qm ?= CELLS=1024
+pnr_params = $(if $(PNR_PARAMS_$(1)),$(PNR_PARAMS_$(1)),$(lub_PARAMS))
 pnr_dir = $(BUILD)/pnr/$(1)
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(call pnr_dir,$(1))) DESIGN_NAME=$(1) \
@@ -84,7 +88,7 @@ pnr-%:
 	@rm -rf $(call pnr_dir,$*)
 	@mkdir -p $(call pnr_dir,$*)/synth
 	@SYNTH_STAGES=$(abspath $(call pnr_dir,$*)/synth/stages) \
-	  $(SYNTH) $* $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(lub_PARAMS) \
+	  $(SYNTH) $* $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(call pnr_params,$*) \
 	  > $(call pnr_dir,$*)/synth/synth.log 2>&1 || { echo "pnr $*: synthesis failed"; exit 1; }
 	@! grep '^Warning: \[SDC-' $(call pnr_dir,$*)/synth/synth.log || { echo "pnr $*: the constraints do not fit"; exit 1; }
 	@status=passed; \
@@ -103,7 +107,7 @@ space := $(empty) $(empty)
 pnr_prove = EQCHECK_THREADS=$(EQCHECK_THREADS) EQCHECK_SOURCES=$(lub_FILES) \
   EQCHECK_NETLIST=$(call pnr_dir,$(1))/results/asap7/$(1)/base/6_final.v \
   EQCHECK_STAGES=$(call pnr_dir,$(1))/synth/stages \
-  tools/eqcheck.sh $(call pnr_dir,$(1)) equivalence:$(1):$(subst $(space),$(comma),$(strip $(lub_PARAMS)))
+  tools/eqcheck.sh $(call pnr_dir,$(1)) equivalence:$(1):$(subst $(space),$(comma),$(strip $(call pnr_params,$(1))))
 eqcheck-pnr-%:
 	@$(call pnr_prove,$*)
 
