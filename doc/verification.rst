@@ -377,7 +377,7 @@ Gate-level simulation
 
 Each of the RU and DU rows counts as two groups and each APB output as one, 11 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
 
-``make synth`` on revision 44e0ff1 (1,715,592 cells, of which 355,603 registers and 1,930 macros) and ``make gls`` on revision fca0b62, whose RTL is the same, gave these results.
+``make synth`` on revision 095027b (1,859,469 cells, of which 355,733 registers and 6,501 macros) and ``make gls`` on revision e3b53ec, whose RTL is the same, gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256. The same two tests had also passed on the netlist of revision 44e0ff1, with the former macros.
 
 .. list-table::
    :header-rows: 1
@@ -394,15 +394,15 @@ Each of the RU and DU rows counts as two groups and each APB output as one, 11 i
      - 14,005
      - 11 of 11 groups
      - 0 of 12,939
-     - 345 s
-     - 3.6 GB
+     - 882 s
+     - 4.1 GB
    * - smoke_dl (``GLS_TEST=smoke_dl``)
      - passed
      - 12,759
      - 11 of 11 groups
      - 0 of 11,693
-     - 305 s
-     - 3.5 GB
+     - 1,151 s
+     - 4.8 GB
 
 Each run used one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram, in the same number of cycles as on the RTL.
 
@@ -549,7 +549,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Bank collisions are left to chance. Every copy stayed within its bound, with 16 cycles to spare at worst.
    * - \-
      - The gate-level run (make gls) covers one top-level test at a time, smoke_ul and smoke_dl so far, of the default build on the netlist before layout, with zero delays and no timing checks, and is outside CI. The lean build has no netlist run.
-     - No layout of the full design exists, so there is neither a routed netlist nor delays to simulate. A run of the full netlist takes about six minutes and 3.6 GB.
+     - No layout of the full design exists, so there is neither a routed netlist nor delays to simulate. A run of the full netlist takes 15 to 20 minutes and 4 to 5 GB on a shared machine.
    * - \-
      - A flow entry staged and removed again before the commit gives the holds of a removal, so its frames are parked until its old queues drain and its holds count toward REMAP_FULL and HOLD_PENDING, although its destination does not change.
      - The staging log keeps no record that the flow ends where it began, so the specification treats the row as the removal of a flow that had no entry (hold_staged_removal).
