@@ -411,7 +411,7 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-A clean-clone run of ``.ci/run`` on eight cores, on the design, model and tests of this revision before the two corrections below, passed make lint on both builds, all 114 tests of make test on the simulator, make elab on both builds and all 36 proofs of make formal (831 s with two at a time). Its make coverage run had every test passing and reached 97.6 % of the RTL's lines, 97.9 % of its branches and 126 of 126 cover points, and failed because four exclusions still named the text of the partition carve from before admission took its sizes as parameters. Its make mutants killed, waived or proved equivalent 33 rows and stopped on m006, whose old text now stands on two lines of the carve. The exclusions and the line of m006 were corrected, make mutants run again killed, waived or proved equivalent all 34 rows, and make coverage run again on eight cores (1,259 s, 4,881 s of processor time) passed with 98.6 % of the lines, 97.9 % of the branches and 126 of 126 cover points. The whole run took 47 minutes with 163 minutes of processor time. recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each on the simulator, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. Under Verilator, mcast_drain_loaded and drain_with_standing_hold had failed the assertion FlushHeld of the flush unit because Verilator 5.052 kept one ``$past`` register for the two copies of that assertion in the unit's loop over the directions (see Known issues). A trace of the unit's registers showed the flush held with its queue unchanged for as long as ready was low, and the assertion is now stated on the unit's indexed ports. mcast_drain_loaded then failed its final count on Verilator, by one frame that took the new epoch five cycles after the drain began to flush RU port 5 and so had no copy there, and the scoreboard now follows the rule on flushed copies given above. recfg_pcp_over_flow_hold had stalled under Verilator in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, and now polls that condition once a cycle. The three pass on Verilator and on the simulator.
+A clean-clone run of ``.ci/run`` with an empty home folder on revision e3b53ec, whose design, model, tests and proofs are those of this revision, ended with 210 passed and 0 failed in 66 minutes on eight cores, which three layouts shared for all of that time. It passed make lint and make elab on both builds, all 118 tests of make test on the simulator, all 53 proofs of make formal (1,730 s with two at a time), make coverage (98.6 % of the RTL's lines, 97.9 % of its branches and 126 of 126 cover points, 1,499 s and 5,608 s of processor time) and make mutants (34 rows killed, waived or proved equivalent). recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each on the simulator, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. Under Verilator, mcast_drain_loaded and drain_with_standing_hold had failed the assertion FlushHeld of the flush unit because Verilator 5.052 kept one ``$past`` register for the two copies of that assertion in the unit's loop over the directions (see Known issues). A trace of the unit's registers showed the flush held with its queue unchanged for as long as ready was low, and the assertion is now stated on the unit's indexed ports. mcast_drain_loaded then failed its final count on Verilator, by one frame that took the new epoch five cycles after the drain began to flush RU port 5 and so had no copy there, and the scoreboard now follows the rule on flushed copies given above. recfg_pcp_over_flow_hold had stalled under Verilator in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, and now polls that condition once a cycle. The three pass on Verilator and on the simulator.
 
 In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
@@ -439,7 +439,12 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
      - 0
      - 0
    * - mcast_buffer_exhaust
-     - 74
+     - 50
+     - 0
+     - 0
+     - 0
+   * - mcast_flood
+     - 2
      - 0
      - 0
      - 0
@@ -455,11 +460,11 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
      - 0
    * - recfg_random
      - 0
-     - 37
-     - 26
-     - 31
+     - 35
+     - 32
+     - 44
 
-The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold and mcast_drain_return were added after that run. With the design that gives a removal one hold per destination and makes a disabling commit wait for the holds bound to its queues, they and the other 37 tests that the filter ``recfg|remap|hold|mcast|drain|review`` selects were run on the simulator, two and three at a time, and all passed. On the design before that change the first three failed on the order of the removed flow and on the application of the drain, as they should. The four were also run under Verilator from one build with the seeds of the test list. hold_removal_staged_pcp, hold_removal_split and mcast_drain_return passed, with 13, 28 and 9 seconds of processor time, and drain_with_standing_hold failed on an assertion of the design (see Known issues).
+The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold, mcast_drain_return, hold_staged_removal and mcast_residence_uplink passed in that run on the simulator and under Verilator in make coverage. mcast_residence_uplink took 367 s there, the longest of the coverage runs, against the limit of 600 s that its line in the test list sets.
 
 The tests hold_staged_removal and mcast_residence_uplink were added after that, with the model taking a flow entry staged and removed again before the commit as a removal. They and the other 38 tests, top-level and unit, that the filter ``recfg|remap|hold|mcast`` selects were run on the simulator three at a time and all passed, and so did stage_errors, cov_classify and lean_cov_classify. mcast_residence_uplink was then shortened to 182 frames and run again alone, and passed. With the model before that change, hold_staged_removal fails as it should: the model gives the staged and removed entry no hold, expects the commit of the PCP entry to be accepted where it is refused with HOLD_PENDING, and reports the parked frames as lost or out of order in queues 69 and 75. Under Verilator, each from a build of its own with the seed of the test list, hold_staged_removal passed with 17 seconds of processor time and mcast_residence_uplink with 91 seconds (365 seconds of wall time on a loaded machine, against its limit of 600). There mcast_residence_uplink saw 330 copies in 65 frames leave one cycle later than with the uplink idle, and none later, since the random stream of the load differs from the simulator's.
 
@@ -485,29 +490,23 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision 095027b): worst setup slack -4,782.6 ps at the slow corner over 21,331 failing endpoints, 16,147 of them in the downlink queue manager. The worst path runs from the ring head of an allocator bank through an adder to the write address of its 32 register-file macros, whose unbuffered fan-out the figure before repair charges in full. The layout estimate of the synthesis tool meets the clock by 97 ps. The full design is not laid out.
      - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to -304.7 ps over 4,267 (revision f2e2606). The smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. The layout of lub_alloc meets WC setup by 145.8 ps after repair.
    * - \-
-     - The layouts of lub_cls and lub_alloc (revision 366c0e0) and of lub_buf and lub_qm at reduced size (revision 095027b) count the port delays from a virtual clock with one latency for both corners and repair hold at the clock tree only. They miss hold at WC (lub_cls by 8.8 ps, lub_alloc by 2.9 ps, lub_buf by 142.8 ps, lub_qm by 97.5 ps) and at BC (lub_cls by 138.0 ps, lub_alloc by 15.4 ps, lub_buf by 192.4 ps, lub_qm by 144.3 ps, the worst of each on its outputs), and lub_buf misses WC setup by 131.2 ps from port to port (wr_ptr_i to read_banks_o), where the launch takes the slow tree's latency and the capture the fast tree's.
-     - They were laid out before the port delays were counted from a register's clock and hold was repaired again on the global routes, and have not been laid out since. The layout of lub_csr was made with the former macros.
+     - The layout of lub_alloc (make pnr-lub_alloc, revision e3b53ec) misses BC hold by 1.5 ps at the read-address pin raddr_in[1] of one of its 512 fakeregfile_32x46 (bank 6, row 11), so make pnr fails on it. Its routes, setup and proof pass, as do those of the other ten units.
+     - The repair on the global routes left that pin 20 ps clear, and the detailed route took the rest. A second layout with a repair margin of 20 ps ended 2.9 ps short at another read-address pin. The flow repairs no hold after the detailed route, and no third attempt was made.
    * - \-
      - lub_buf and lub_qm are laid out only at a reduced size, lub_buf with 64 rows a bank (make pnr-lub_buf, ROWS=64, 111,321 cells and 64 macros) and lub_qm with 1,024 buffer cells (make pnr-lub_qm, CELLS=1024, 37,919 cells and 128 macros). At full size they have 215,569 cells with 1,024 macros and 70,308 cells with 2,048 macros.
      - The rows set only the macros and the row multiplexers of lub_buf, and its bank multiplexers and data registers for 1,024-bit cells stay at full size. No layout at full size was tried.
    * - \-
-     - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,008 um². The layout of lub_csr was made with the former macros and not since.
-     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and lub_cls, lub_alloc, lub_buf and lub_qm were then routed with no faults.
+     - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,187 um².
+     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revision e3b53ec).
    * - \-
-     - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence.
+     - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence. make eqcheck was run with the former macros of the RAM wrappers and has not been run since.
      - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
-   * - \-
-     - The routed netlists of lub_alloc, lub_buf and lub_qm are not proved equal to their RTL (make pnr). lub_alloc does not route, so its flow writes no final netlist, and lub_buf and lub_qm have not been laid out.
-     - The proof needs the netlist that the flow writes after routing, and these layouts have none.
    * - \-
      - The layouts have no layout-versus-schematic check. The proof of make pnr covers the netlist that the router writes from its database, not the connectivity of the GDS.
      - The macros have no GDS in the platform, and no such check was set up.
    * - \-
-     - The routed netlist of lub_recfg is proved equal to the RTL of the revision of its layout (5e62189) only. Against the RTL of this revision it is refused, as the holds of a removal per staged PCP destination have widened its port hold_o, so its layout figures do not hold for this revision either.
-     - No layout of lub_recfg has been made on the present RTL.
-   * - \-
-     - The time of make ci on two cores is not measured. In a clean-clone run on eight cores it took 47 minutes with 163 minutes of processor time, of which make coverage took 21 minutes with 81 minutes of processor time, so two cores would take about 85 to 100 minutes.
-     - Only eight-core runs were made. The Verilator builds of the top-level testbench take about a third of make coverage.
+     - The time of make ci on two cores is not measured. The last clean-clone run took 66 minutes on eight cores shared with three layouts, of which make formal took 29 minutes and make coverage 25 minutes with 93 minutes of processor time, and the one before took 47 minutes on eight cores alone, so two cores would take about 100 to 120 minutes.
+     - Only eight-core runs were made. The Verilator builds of the top-level testbench take about a third of make coverage, and the proofs of the remap holds added 17 runs to make formal.
    * - \-
      - The last make coverage run reached 98.6 % of lines, 97.9 % of branches and 126 of 126 cover points. Unhit in rtl/ remain the read arms of FLOW_ETHERTYPE, LOSSLESS_CLASSES, HIST_BIN_WIDTH, IRQ_ENABLE, STAGE_KEY and STAGE_DEST and the default of one case in lub_csr_regs, the lean outcomes of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
      - cov_csr writes each of those global registers with partial strobes and reads it back, and lean_cov_csr writes the shaper and copy registers in the lean build, so why those points stay unhit has not been traced from the ports. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
