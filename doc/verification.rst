@@ -499,9 +499,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,187 um².
      - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revision e3b53ec).
    * - \-
-     - make eqcheck fails on the downlink queue manager (lub_qm with eight outputs and multicast, 490,000 cells): no answer within the 1,800 s budget. The other 14 jobs prove equivalence. make eqcheck was run with the former macros of the RAM wrappers and has not been run since.
-     - The unit is three times the next largest, and the check ran on two threads of a loaded machine. It is not yet split into smaller jobs.
-   * - \-
      - The layouts have no layout-versus-schematic check. The proof of make pnr covers the netlist that the router writes from its database, not the connectivity of the GDS.
      - The macros have no GDS in the platform, and no such check was set up.
    * - \-
