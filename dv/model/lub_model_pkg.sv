@@ -1853,17 +1853,33 @@ package lub_model_pkg;
 
     // bytes each backlogged queue of one port sends under deficit round robin, until one runs empty
     function void drr_serve(int queues[$], int lengths[][$], ref longint served[$]);
+      int order[$];
+      int heads[$];
+      served.delete();
+      foreach (queues[i]) begin
+        heads.push_back(0);
+        served.push_back(0);
+      end
+      drr_order(queues, lengths, 0, order);
+      foreach (order[j]) begin
+        served[order[j]] += lengths[order[j]][heads[order[j]]];
+        heads[order[j]]++;
+      end
+    endfunction
+
+    // the queues (as indices into queues) in the order deficit round robin selects their frames,
+    // from zero deficits with the scan starting at index first, until one queue runs empty
+    function void drr_order(int queues[$], int lengths[][$], int first, ref int order[$]);
       int deficit[$];
       int heads[$];
       int current;
       bit any_positive;
-      served.delete();
+      order.delete();
       foreach (queues[i]) begin
         deficit.push_back(0);
         heads.push_back(0);
-        served.push_back(0);
       end
-      current = 0;
+      current = first;
       forever begin
         foreach (queues[i]) if (heads[i] >= lengths[i].size()) return;
         any_positive = 1'b0;
@@ -1874,7 +1890,7 @@ package lub_model_pkg;
         end
         while (deficit[current] <= 0) current = (current + 1) % queues.size();
         deficit[current] -= lengths[current][heads[current]];
-        served[current] += lengths[current][heads[current]];
+        order.push_back(current);
         heads[current]++;
       end
     endfunction

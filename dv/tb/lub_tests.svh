@@ -1117,6 +1117,7 @@ endclass
 `include "lub_tests_vholds.svh"
 `include "lub_tests_cov.svh"
 `include "lub_tests_vcases.svh"
+`include "lub_tests_drr.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1339,6 +1340,7 @@ function automatic lub_test make_test(string name, lub_env env);
         "mcast_drain_return":
     return make_vholds_test(name, env);
     "hold_staged_removal", "mcast_residence_uplink": return make_vcases_test(name, env);
+    "drr_long": return make_drr_test(name, env);
     default: return null;
   endcase
 endfunction
