@@ -14,9 +14,22 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl
 SLANG_LINT := slang --quiet -Werror --top $(TOP)
 TEST_ARGS ?=
 
-.PHONY: ci lint elab test formal coverage mutants model synth gls pnr eqcheck tools-check tools-versions sim-templates clean
+.PHONY: ci ci-checks lint elab test drr-long recfg-long formal coverage mutants model synth gls pnr eqcheck tools-check tools-versions sim-templates clean
 
-ci: lint test elab formal coverage mutants
+# the checks of ci run side by side on CI_JOBS slots, the longest first, and the runners take
+# their further slots from the jobserver of this make, so that the checks share one count.
+# The mutants run after them, because the equivalence check of one row needs most of the memory.
+CI_JOBS ?= $(shell nproc)
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -j $(CI_JOBS) --output-sync=target ci-checks || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	exit $$status
+
+ci-checks: coverage formal test lint elab
+
+# wall and processor time of a runner
+TIMED = TIMEFORMAT='$@ took %0R s, %0U s user and %0S s system'; time
 
 include tools/tools.mk
 include dv/formal/formal.mk
@@ -35,10 +48,24 @@ lint-%:
 	echo "lint $*: $$status"; test $$status = passed || { echo "logs in $(BUILD)/lint"; exit 1; }
 
 test:
-	python3 dv/run_tests.py $(TEST_ARGS)
+	@$(TIMED) python3 dv/run_tests.py $(TEST_ARGS)
+
+# drr_long over the four windows of the requirement, outside CI
+DRR_WINDOWS ?= 4
+DRR_TIMEOUT ?= 1800
+drr-long:
+	python3 dv/run_tests.py -j 1 --filter '^drr_long$$' --plusargs '+DRR_WINDOWS=$(DRR_WINDOWS)' \
+	  --timeout $(DRR_TIMEOUT)
+
+# recfg_random over the 1,000 operations of the requirement, outside CI
+RECFG_OPS ?= 1000
+RECFG_TIMEOUT ?= 1800
+recfg-long:
+	python3 dv/run_tests.py -j 1 --filter '^recfg_random$$' --plusargs '+RECFG_OPS=$(RECFG_OPS)' \
+	  --timeout $(RECFG_TIMEOUT)
 
 mutants:
-	dv/mutants/run.sh
+	@$(TIMED) dv/mutants/run.sh
 
 # protocol models, outside CI
 MODEL_THREADS ?= 2

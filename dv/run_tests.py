@@ -9,10 +9,11 @@
 # and the random initial state of every register of the dut module. A test
 # passes when the simulator exits with 0 and its log holds the line TEST PASSED.
 # Tests named in the known-issues table of doc/verification.rst (column Test)
-# may fail without failing the run.
+# may fail without failing the run. --plusargs adds plusargs to the selected
+# tests, in place of their own of the same name, and --timeout replaces their
+# time limit.
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
@@ -22,6 +23,8 @@ import sys
 import threading
 import time
 from pathlib import Path
+
+import jobs
 
 ROOT = Path(__file__).resolve().parent.parent
 REQUIRED = ("name", "top", "files", "seed", "dut")
@@ -163,7 +166,13 @@ def run_stage(command, cwd, log, timeout):
         return "timeout"
 
 
-def run_test(test, templates, out_dir):
+def merge_plusargs(own, extra):
+    # an extra plusarg replaces the test's own of the same name
+    names = {word.partition("=")[0] for word in extra}
+    return [word for word in own if word.partition("=")[0] not in names] + extra
+
+
+def run_test(test, templates, out_dir, extra_plusargs=(), timeout_override=None):
     name = test["name"]
     list_file = ROOT / test["files"]
     log_path = out_dir / f"{name}.log"
@@ -181,11 +190,12 @@ def run_test(test, templates, out_dir):
         return "FAIL", f"missing {missing}", 0.0
     fields = {
         "files": str(list_file), "top": test["top"], "seed": test["seed"], "dut": test["dut"],
-        "workdir": str(workdir), "plusargs": shlex.split(test.get("args", "")),
+        "workdir": str(workdir),
+        "plusargs": merge_plusargs(shlex.split(test.get("args", "")), list(extra_plusargs)),
         "params": ["-G" + value for value in shlex.split(test.get("params", ""))],
         "defines": ["-D" + value for value in shlex.split(test.get("defines", ""))],
     }
-    timeout = int(test.get("timeout", DEFAULT_TIMEOUT))
+    timeout = timeout_override or int(test.get("timeout", DEFAULT_TIMEOUT))
     start = time.monotonic()
     with open(log_path, "w") as log:
         result = run_stage(expand(templates[0], fields), workdir, log, BUILD_TIMEOUT)
@@ -212,7 +222,12 @@ def main():
     parser.add_argument("--filter", default="", help="run only tests whose name matches this regular expression")
     parser.add_argument("--sim", default="sim", choices=("sim", "verilator"), help="the simulator, or verilator")
     parser.add_argument("-j", type=int, default=len(os.sched_getaffinity(0)), help="tests run in parallel")
+    parser.add_argument("--plusargs", default="", help="plusargs added to every selected test")
+    parser.add_argument("--timeout", type=int, default=None, help="time limit of each run in seconds")
     options = parser.parse_args()
+    extra_plusargs = shlex.split(options.plusargs)
+    if any(not word.startswith("+") for word in extra_plusargs):
+        parser.error("--plusargs takes words that start with +")
 
     if options.sim == "verilator":
         templates, out_dir = (VERILATOR_BUILD, VERILATOR_RUN), ROOT / "build" / "test-verilator"
@@ -238,7 +253,7 @@ def main():
     lock = threading.Lock()
 
     def one(test):
-        status, reason, seconds = run_test(test, templates, out_dir)
+        status, reason, seconds = run_test(test, templates, out_dir, extra_plusargs, options.timeout)
         name = test["name"]
         if name in known:
             status, reason = ("FIXED", "passes, take it off the known issues") if status == "PASS" else ("KNOWN", reason)
@@ -248,8 +263,11 @@ def main():
             log = "" if status == "PASS" else f"  ({os.path.relpath(out_dir / (name + '.log'), Path.cwd())})"
             print(f"{status:<5} {name}  {seconds:.1f} s{detail}{log}", flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
-        list(pool.map(one, tests))
+    # the tests with the longest time limits first
+    scheduler = jobs.Scheduler(options.j)
+    for test in tests:
+        scheduler.add(-int(test.get("timeout", DEFAULT_TIMEOUT)), lambda test=test: one(test))
+    scheduler.run()
 
     ran = counts["passed"] + counts["failed"] + counts["known"] - len(errors)
     if ran == 0:

@@ -1,10 +1,11 @@
 # line, branch and cover-point coverage under Verilator
 COVERAGE_JOBS ?= $(shell nproc)
 
-# throughput, recfg_random and recfg_epoch_wrap take five to ten minutes each, the other
+# throughput, recfg_random and recfg_epoch_wrap take five to ten minutes each, drr_long about
+# four minutes without instrumentation and reaches no RTL that sched_strict_drr does not, the other
 # parameter sets of the unit testbenches left the line and branch figures unchanged, and the
 # RAM tests build the macro path of synthesis, which the shipped builds do not use
-COVERAGE_SKIP ?= throughput recfg_random recfg_epoch_wrap \
+COVERAGE_SKIP ?= throughput recfg_random recfg_epoch_wrap drr_long \
   alloc_small alloc_medium alloc_two_banks \
   qm_ul qm_dl qm_ul_full qm_dl_full qm_dl_mcast qm_dl_mcast_slots16 qm_dl_mcast_full \
   sched_drr_no_shaper \
@@ -14,5 +15,5 @@ COVERAGE_SKIP ?= throughput recfg_random recfg_epoch_wrap \
 .PHONY: coverage
 
 coverage:
-	@python3 dv/coverage/coverage.py -j $(COVERAGE_JOBS) --skip $(COVERAGE_SKIP) \
+	@$(TIMED) python3 dv/coverage/coverage.py -j $(COVERAGE_JOBS) --skip $(COVERAGE_SKIP) \
 	  && echo "coverage: passed" || { echo "coverage: failed"; exit 1; }

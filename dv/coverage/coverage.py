@@ -3,7 +3,6 @@
 import argparse
 import collections
 import fnmatch
-import heapq
 import os
 import re
 import resource
@@ -17,11 +16,12 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(ROOT / "dv"))
+import jobs  # noqa: E402
 import run_tests  # noqa: E402
 
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # compile at -O1, because -Os took over 15 minutes on the top-level testbench and -O0 runs seven times slower
-MAKE_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 ARM_KINDS = ("if", "else", "elsif", "case")
 # an automatic bin set this large splits a whole 32-bit range, which is what
 # Verilator gives a coverpoint of an int-based enum instead of a bin per value
@@ -36,41 +36,6 @@ def unit_of(path):
     if stem == "lub_pkg":
         return "pkg"
     return stem.split("_")[1] if stem.count("_") else stem
-
-
-class Scheduler:
-    # runs jobs on a fixed number of workers, the lowest rank first
-    def __init__(self, workers):
-        self.workers, self.queue, self.pending = workers, [], 0
-        self.lock = threading.Condition()
-        self.order = 0
-
-    def add(self, rank, job):
-        with self.lock:
-            self.order += 1
-            heapq.heappush(self.queue, (rank, self.order, job))
-            self.pending += 1
-            self.lock.notify()
-
-    def run(self):
-        def worker():
-            while True:
-                with self.lock:
-                    while not self.queue and self.pending:
-                        self.lock.wait()
-                    if not self.pending:
-                        return
-                    job = heapq.heappop(self.queue)[2]
-                job()
-                with self.lock:
-                    self.pending -= 1
-                    self.lock.notify_all()
-
-        threads = [threading.Thread(target=worker) for _ in range(self.workers)]
-        for thread in threads:
-            thread.start()
-        for thread in threads:
-            thread.join()
 
 
 def build_fields(test, workdir):
@@ -320,7 +285,7 @@ def run_all(chosen, out_dir, options, failures, data, lock):
     for test in chosen:
         key = (test["top"], test["files"], test.get("params", ""), test.get("defines", ""))
         groups.setdefault(key, []).append(test)
-    scheduler = Scheduler(max(1, options.j))
+    scheduler = jobs.Scheduler(options.j)
 
     def run_one(test, build_dir):
         name = test["name"]
@@ -343,13 +308,19 @@ def run_all(chosen, out_dir, options, failures, data, lock):
             print(f"{'PASS' if passed else 'FAIL':<5} {name}  {time.monotonic() - began:.0f} s", flush=True)
 
     def build_one(tests_of_build, build_dir):
+        # verilate, then compile without --build, whose make would take -j 1 and leave the jobserver
         def job():
             build_dir.mkdir(parents=True, exist_ok=True)
-            command = run_tests.expand(run_tests.VERILATOR_BUILD, build_fields(tests_of_build[0], build_dir))
-            command += COVERAGE_FLAGS + MAKE_FLAGS + [testbench_off(tests_of_build[0], build_dir)]
+            template = run_tests.VERILATOR_BUILD.replace("--binary", "--main --exe")
+            command = run_tests.expand(template, build_fields(tests_of_build[0], build_dir))
+            command += COVERAGE_FLAGS + [testbench_off(tests_of_build[0], build_dir)]
+            compile_command = ["make", "-C", str(build_dir / "obj"), "-f", f"V{tests_of_build[0]['top']}.mk"] + MAKE_FLAGS
             began = time.monotonic()
             with open(out_dir / "logs" / f"build-{build_dir.name}.log", "w") as log:
                 result = run_tests.run_stage(command, build_dir, log, run_tests.BUILD_TIMEOUT)
+                if result == 0:
+                    result = run_tests.run_stage(compile_command, build_dir, log,
+                                                 run_tests.BUILD_TIMEOUT - (time.monotonic() - began))
             names = " ".join(test["name"] for test in tests_of_build)
             print(f"{'BUILT' if result == 0 else 'FAIL':<5} {build_dir.name}  {time.monotonic() - began:.0f} s"
                   f"  ({names})", flush=True)

@@ -1,5 +1,5 @@
-# formal proofs of the allocator, admission and the queue manager, two at a time, longest first
-FORMAL_JOBS ?= 2
+# formal proofs of the allocator, admission and the queue manager, longest first
+FORMAL_JOBS ?= $(shell nproc)
 FORMAL_ORDER := qm_mcast/qm_mcast_cover qm_mcast/qm_mcast_heads qm_mcast/qm_mcast_lists \
   qm_mcast/qm_mcast_last adm/adm_return adm/adm_budgets qm/qm_walker qm/qm_order \
   qm_mcast/qm_mcast_sum qm/qm_holds_lists qm/qm_holds_pcp_lists qm/qm_holds_removal_lists \
@@ -19,4 +19,4 @@ FORMAL_PROOFS := $(FORMAL_LISTED) $(filter-out $(FORMAL_LISTED),$(sort $(wildcar
 .PHONY: formal
 
 formal:
-	dv/formal/run.sh $(or $(BUILD),build)/formal $(FORMAL_JOBS) $(FORMAL_PROOFS)
+	@$(TIMED) dv/formal/run.sh $(or $(BUILD),build)/formal $(FORMAL_JOBS) $(FORMAL_PROOFS)

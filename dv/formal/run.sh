@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every proof under dv/formal from the repository root, JOBS at a time.
+# Runs every proof under dv/formal from the repository root, JOBS at a time,
+# within the job slots of dv/jobs.py, which SymbiYosys shares.
 # usage: dv/formal/run.sh OUT_DIR JOBS [PROOF.sby ..]
 # A proof passes only when SymbiYosys reports PASS; a failed, undecided,
 # timed-out or broken proof fails the run.
@@ -38,7 +39,7 @@ one() {
 export -f one
 
 start=$(date +%s)
-printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'one "$1" "$2"' _ {} "$out" \
+printf '%s\n' "${proofs[@]}" | python3 dv/jobs.py -j "$jobs" bash -c 'one "$1" "$2"' _ {} "$out" \
   | tee "$out/summary.txt"
 passed=$(grep -c ': passed ' "$out/summary.txt")
 failed=$(grep -c ': failed ' "$out/summary.txt")

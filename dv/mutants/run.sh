@@ -64,12 +64,16 @@ if [ "$waivers" -gt 2 ]; then
   exit 1
 fi
 
+run_row() {
+  local id file line old new test waiver
+  IFS=$'\t' read -r id file line old new test waiver <<< "$1"
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" "$waiver" > "build/mutants/$id.result"
+}
+export root
+export -f run_one run_row
+
 mkdir -p build/mutants
-while IFS=$'\t' read -r id file line old new test waiver; do
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" "$waiver" > "build/mutants/$id.result" &
-  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
-done <<< "$rows"
-wait
+python3 dv/jobs.py -j "$jobs" bash -c 'run_row "$1"' _ {} <<< "$rows"
 
 killed=0
 other=0
