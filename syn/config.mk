@@ -35,6 +35,10 @@ endif
 export SKIP_INCREMENTAL_REPAIR ?= 0
 export HOLD_SLACK_MARGIN ?= 10
 
+# and once more on the extracted routes, with the touched nets routed again
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))route_hold.tcl
+export ROUTE_HOLD_SLACK_MARGIN ?= $(HOLD_SLACK_MARGIN)
+
 # macro pins on the M4 and M5 tracks
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_align.tcl
 

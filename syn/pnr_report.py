@@ -97,16 +97,24 @@ def main():
     print("  ".join(column.ljust(width) for column, width in zip(columns, widths)))
     complete = True
     proved = True
+    met = True
     for row in rows:
         print("  ".join((row[column] or "missing").ljust(width) for column, width in zip(columns, widths)))
         complete = complete and all(row[column] is not None for column in columns)
         proved = proved and row["equivalence"] == "proved"
+        for corner in CORNERS:
+            for check in CHECKS:
+                slack = row[f"{corner} {check}"]
+                if slack not in (None, "no path") and float(slack) < 0:
+                    met = False
     print("slack in ps, area in um2 (cells and macros, fillers aside), proof time in s")
     if not complete:
         print("pnr report: a figure is missing, so a layout or its report did not run to the end")
     if not proved:
         print("pnr report: a routed netlist is not proved equal to its source")
-    sys.exit(0 if complete and proved else 1)
+    if not met:
+        print("pnr report: a layout misses setup or hold")
+    sys.exit(0 if complete and proved and met else 1)
 
 
 if __name__ == "__main__":
