@@ -71,6 +71,19 @@ report_results > $out_dir/$top.results.txt
 report_cell_usage > $out_dir/$top.cells.txt
 report_checks -path_count 20 > $out_dir/$top.paths.txt
 report_checks -path_count 1000000 -slack_max 0 -format end > $out_dir/$top.endpoints.txt
-report_estimate > $out_dir/$top.estimate.txt
+report_estimate -path_count 4 > $out_dir/$top.estimate.txt
 report_memories > $out_dir/$top.memories.txt
+
+# worst path into each top-level instance, arrays of instances taken together, and into the outputs
+set units {}
+foreach cell [get_cells *] {
+  if {[regexp {^([^.\[]+)(\[[^.]*\])?\.} [get_full_name $cell] -> unit index]} {
+    dict set units $unit [expr {$index eq "" ? "$unit.*" : "$unit\\\[*"}]
+  }
+}
+set units_file $out_dir/$top.units.txt
+report_checks -path_count 1 -to [all_outputs] -format end > $units_file
+foreach unit [lsort [dict keys $units]] {
+  report_checks -path_count 1 -to [dict get $units $unit] -format end >> $units_file
+}
 write_netlist $out_dir/$top.v

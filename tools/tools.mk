@@ -1,6 +1,6 @@
 # simulator command templates, filled in by the test runner per test
 export LUB_SIM_BUILD := poppy elab -F {files} --top {top} {params} {defines}
-export LUB_SIM_RUN := poppy sim -F {files} --top {top} --seed {seed} --threads 1 \
+export LUB_SIM_RUN := poppy sim -F {files} --top {top} --seed {seed} --threads 1 --build-threads 1 \
   --two-state=random:{seed} --two-state-module {dut} {params} {defines} {plusargs}
 
 # clock gate wrapper, kept as a black box by the elaboration check
@@ -97,6 +97,7 @@ pnr-%:
 	  > $(call pnr_dir,$*)/corners.log 2>&1 || status=failed; \
 	! grep -h -E '^(\[ERROR|\[WARNING DRT-9910|Error:)' $(call pnr_dir,$*)/flow.log || status=failed; \
 	$(call pnr_prove,$*) > $(call pnr_dir,$*)/equivalence.log 2>&1 || status=failed; \
+	python3 syn/pnr_report.py $(BUILD)/pnr $* > $(call pnr_dir,$*)/report.txt 2>&1 || status=failed; \
 	echo "pnr $*: $$status, logs in $(call pnr_dir,$*)"; test $$status = passed
 
 # equivalence of a unit's routed netlist with its source and the parameters of its layout, as the
