@@ -211,7 +211,58 @@ The uplink merge wait is that of eight RU ports closing 16 cells in two cycles. 
 Synthesis
 ---------
 
-Synthesis of the full-size default build at the slow corner (``make synth``) gave the worst setup path of each unit below, with ideal clocks and wires estimated by fan-out, before repair, before the RAM wrappers moved to the smaller macros. A path belongs to the unit of its end point. The clock of 2,500 ps is missed, as listed under Known issues in the Lubumbashi-TM verification plan. The reports list failing end points only, so a unit without one is given with a slack of 0 ps or more.
+Synthesis of the full-size default build at the slow corner (``make synth``) times the netlist in two ways. The figure before repair takes the clock as ideal, wires by fan-out alone and the cells as mapped, without the buffers and sizes that layout adds, so a net such as the write address of 32 register-file macros is charged with its whole load from one cell. The layout estimate adds a clock tree, wires by a rough placement, buffers at the ports and buffer trees on wide nets. Because the full design is not laid out, the estimate is the only timing of the paths between units. Each unit is also laid out alone and timed at both corners after repair (``make pnr``). The release counts the estimate of the whole design together with the routed timing of each unit, and the figure before repair is given for reference only.
+
+The synthesis tool gives paths by the estimate only for the design as a whole, at most four of each kind, the worst first. For this design it lists four from register to register, four from port to register, four from register to port and none from port to port. No command of the tool times a chosen end point or unit by the estimate, and its other reports time before repair. The table groups the twelve paths of that report by the unit of their end point, where the outputs of ``lub_top`` count as one group. A unit without a listed path has no slack below that of the fourth register-to-register path (105.6 ps), and a unit listed with a path from a port only may also have an unlisted register-to-register path between 105.6 ps and that path's slack. No end point fails by the estimate. The figures come from ``make synth`` on the revision whose RTL is that of 016f5f8, at 2,500 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 28 38 8 8
+
+   * - Unit
+     - Start point
+     - End point
+     - Slack of the path (ps)
+     - Worst slack of the unit (ps)
+   * - lub_adm
+     - ``u_adm.chg_valid_q[1]``
+     - ``u_adm.u_carve.step_excess_q[14]``
+     - 97.2
+     - 97.2
+   * - lub_tx (``u_tx_dl``)
+     - ``u_recfg.epoch_q[0]``
+     - ``u_tx_dl.g_port[5].u_port.run_q[15]``
+     - 103.1
+     - 103.1
+   * - lub_sched
+     - ``u_recfg.epoch_q[0]``
+     - ``g_sched[6].u_sched.deficit_q[71]``
+     - 105.6
+     - 105.6
+   * - lub_csr
+     - ``du_s_tkeep_i[75]``
+     - ``u_csr.u_counters.port_frame_inc_q[74]``
+     - 125.1
+     - 105.6 to 125.1
+   * - lub_rx (``g_du_rx``)
+     - ``du_s_tkeep_i[75]``
+     - ``g_du_rx[1].u_rx.out_cell_q[1089]``
+     - 195.4
+     - 105.6 to 195.4
+   * - outputs of lub_top
+     - ``u_tx_dl.g_port[4].u_port.u_egress.beat_q[0]``
+     - ``ru_m_tdata_o[260]``
+     - 412.7
+     - 412.7
+   * - lub_alloc, lub_buf, lub_cls, lub_merge, lub_qm, lub_recfg, lub_rx (``g_ru_rx``), lub_tx (``u_tx_ul``)
+     - \-
+     - \-
+     - \-
+     - 105.6 or more
+
+The latest paths by the estimate end in chains of full adders: from the valid flags of the accounting changes in the admission unit to the excess sums of its carve step and the headroom of its port-priority copy counts, and from the reconfiguration epoch to the pending-beat count of a downlink transmit port and the deficit of a scheduler queue. The second register-to-register path of lub_adm, to ``u_adm.g_copies.u_copies.pp_headroom_q[204]``, has 103.9 ps.
+
+The same run gave the worst path of each unit before repair below, with 21,331 failing end points and a worst slack of -4,782.6 ps in all. The reports of the run give the worst path into each instance of ``lub_top``, the instances of one generate loop taken together, and every failing end point, from which the counts are taken. The clock is missed before repair, as listed under Known issues in the Lubumbashi-TM verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -222,40 +273,85 @@ Synthesis of the full-size default build at the slow corner (``make synth``) gav
      - End point
      - Slack (ps)
      - Failing end points
-   * - lub_qm (``u_qm_dl``)
-     - ``u_recfg.epoch_q[0]``
-     - write address of the copy-link memory of RU port 0
-     - -304.7
-     - 292
-   * - lub_sched
-     - ``u_csr.u_cfg.queue_cfg_q[1450]``
-     - ``g_sched[2].u_sched.g_shaper.g_queue[6].u_bucket.tokens_q[16]``
-     - -237.2
-     - 2,508
-   * - lub_adm
-     - ``u_adm.u_pipe_ul.d_acct_q[15]``
-     - ``u_adm.g_copies.u_copies.pp_copies_q[206]``
-     - -208.2
-     - 1,379
    * - lub_alloc
-     - ``u_alloc.read_banks_q[3]``
-     - ``u_alloc.free_count_q[14]``
-     - -130.7
-     - 61
+     - ``u_alloc.g_bank[13].u_bank.ring_head_q[2]``
+     - write address of the ring memory of bank 13, in each of its 32 macros
+     - -4,782.6
+     - 2,560
+   * - lub_qm (``u_qm_dl``)
+     - ``u_qm_dl.u_holds.append_idx_q[1]``
+     - write address of the copy-link memory of RU port 0
+     - -1,162.1
+     - 16,147
    * - lub_csr
-     - ``u_csr.u_counters.u_queue_bytes.s1_snap_q[0]``
-     - the queue byte counter memory
-     - -49.0
-     - 25
+     - ``u_csr.u_counters.u_queue_frames.s1_index_q[1]``
+     - ``u_csr.u_counters.u_queue_frames.s2_data_q[63]``
+     - -387.5
+     - 140
+   * - lub_recfg
+     - ``u_recfg.u_holds.m_need_q[0]``
+     - ``u_recfg.u_holds.mask_q[834]``
+     - -358.3
+     - 1,613
+   * - lub_adm
+     - ``u_adm.u_pipe_ul.d_idx_q[1]``
+     - ``u_adm.g_copies.u_copies.pp_headroom_q[167]``
+     - -227.5
+     - 364
+   * - lub_sched
+     - ``u_csr.u_cfg.queue_cfg_q[4181]``
+     - ``g_sched[8].u_sched.g_shaper.g_queue[0].u_bucket.tokens_q[21]``
+     - -191.4
+     - 507
    * - lub_tx (``u_tx_dl``)
      - ``u_recfg.epoch_q[0]``
-     - ``u_tx_dl.u_engine.rd_ptr_q[6]``
-     - -16.7
-     - 2
-   * - lub_rx, lub_merge, lub_cls, lub_buf, lub_qm (``u_qm_ul``), lub_tx (``u_tx_ul``), lub_recfg
-     - \-
-     - \-
-     - 0 or more
+     - ``u_tx_dl.g_port[3].u_port.run_q[15]``
+     - 9.3
+     - 0
+   * - lub_tx (``u_tx_ul``)
+     - ``u_recfg.epoch_q[0]``
+     - ``u_tx_ul.g_port[1].u_port.g_queue[4].u_selq.marked_q[1]``
+     - 15.0
+     - 0
+   * - lub_cls
+     - ``u_cls.u_stage.req_q[17]``
+     - write address of the bucket memory of direction 0, bank 0
+     - 34.5
+     - 0
+   * - lub_buf
+     - ``u_buf.bank_we_q[0]``
+     - write enable of the first macro of bank 0
+     - 64.1
+     - 0
+   * - lub_rx (``g_du_rx``)
+     - ``du_s_tkeep_i[82]``
+     - ``g_du_rx[1].u_rx.out_cell_q[1089]``
+     - 68.2
+     - 0
+   * - lub_qm (``u_qm_ul``)
+     - ``u_recfg.epoch_q[0]``
+     - ``u_qm_ul.u_queues.frames_q[73]``
+     - 106.9
+     - 0
+   * - lub_rx (``g_ru_rx``)
+     - ``ru_s_tkeep_i[34]``
+     - ``g_ru_rx[4].u_rx.flow_id_q[1]``
+     - 258.5
+     - 0
+   * - outputs of lub_top
+     - ``u_tx_ul.g_port[1].u_port.u_egress.beat_q``
+     - ``du_m_tkeep_o[64]``
+     - 1,010.7
+     - 0
+   * - lub_merge (``u_merge_ul``)
+     - ``u_merge_ul.g_port[0].u_data_fifo.count_q[1]``
+     - ``u_merge_ul.out_cell_q[63]``
+     - 1,123.4
+     - 0
+   * - lub_merge (``u_merge_dl``)
+     - ``u_adm.u_pipe_dl.u_out.count_q[0]``
+     - ``u_merge_dl.out_cell_q[18]``
+     - 1,519.3
      - 0
 
-The paths that remain run from the epoch through the park decision of a remap hold to the copy links of the downlink queue manager, from the shaper rate of the queue configuration through the token-bucket sums, from the multicast frame's accounting identity to the lossless copy counts of the DU port-priorities, and from the read-bank register of the allocator to its free counts.
+Of the failing end points, 2,560 in lub_alloc and 15,815 in the downlink queue manager are address, data and enable pins of macros, whose nets reach every tile of a RAM wrapper. The smaller macros made these tiles two to four times as many. The estimate counts the buffer trees that layout builds on such nets, and none of them is among its latest paths.

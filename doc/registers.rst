@@ -38,7 +38,7 @@ Global registers
      - VERSION
      - RO
      - 0x0001_0000
-     - Register map version.
+     - [31:16] MAJOR, [15:0] MINOR, the release of the block and of this register map. Release 1.0 reads 0x0001_0000.
    * - 0x0008
      - BUILD
      - RO

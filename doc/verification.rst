@@ -105,6 +105,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - sched_strict_drr
      - Two strict queues and four round-robin queues with quanta 256 to 1,024 on DU port 8, loaded while paused and then released.
      - Strict queues first in priority order, round-robin shares within 2 % of the weights and of the model.
+   * - drr_long
+     - Every RU port at line rate into round-robin queues 64 to 67 of DU port 8 (quanta 1,536, 2,560, 3,584 and 4,608), a priority 5 queue and two strict queues, with port 8 taking beats half the time. DU port 9 at half its line rate into round-robin queues 24 and 25 of RU port 3 (quanta 2,048 and 3,072), a priority 5 queue and two strict queues. Sizes 64 to 9,216 bytes. The non-strict priorities are released from a pause once every queue under test holds four frames, and priorities 5 and 7 are then paused at random. Windows of 200,000 cycles follow 20,000 cycles of warm-up (``+DRR_WINDOWS``, one in the test list, four in ``make drr-long``).
+     - In every window, the share of each queue under test in the bytes that the round-robin queues under test of its port started in that window is within 2 % of its weight (quantum over the sum of quanta) and of the model's share over the same frames, relative to that weight. Each port carries at most 90 % of what is offered to it, no queue under test reads empty in a QUEUE_FRAMES sample every 4,096 cycles, and counters and an empty buffer are checked at the end (``METRIC drr_long_portP_windowW_worst`` and ``_model_worst``).
    * - pause_mid_frame
      - Priority 5 paused while a 9,216-byte frame of it is on the wire, on a DU and on an RU port, then random pauses on DU port 9.
      - The frame on the wire ends whole, no frame of the paused priority starts, other priorities continue.
@@ -241,11 +244,11 @@ Targets
    * - Target
      - Measurement
      - Test
-     - Last result (``make test``)
+     - Last result (``make test`` on revision 016f5f8 unless named)
    * - 100G egress at 99.5 % or more of offered load
      - Bytes of frames first presented on the DU port in a 100,000-cycle window over bytes of frames for that port whose last beat was received in it (``METRIC throughput_du_min``)
      - throughput
-     - 1.0000
+     - 0.99702 (port 8), 0.99865 (port 9)
    * - Residence bound per lossless frame
      - The scoreboard bound, worst margin in cycles (``METRIC residence_worst_margin``)
      - residence
@@ -253,17 +256,17 @@ Targets
    * - Commit effective within 1,300 cycles
      - CROSS_TIME of each named port after the wait (``METRIC cross_time_portN``)
      - recfg_basic, drain_port
-     - 1,081 cycles at worst
+     - 930 cycles at worst (``make test`` in the release run, revision 4550ee1)
    * - Round-robin shares within 2 %
-     - Byte share of each queue over the backlogged window (``METRIC drr_share_error_qN``)
-     - sched_strict_drr
-     - 0.3 % at worst, on queue 64
+     - Byte share of each queue over the backlogged window (``METRIC drr_share_error_qN``), and over each window of 200,000 cycles (``METRIC drr_long_portP_windowW_worst``)
+     - sched_strict_drr, drr_long (one window in the test list, four in ``make drr-long``)
+     - 0.5 % at worst, on queue 64 (sched_strict_drr), and 1.22 % at worst over four windows, on queue 64 (``make drr-long``, revision 782fae1)
    * - Zero lossless drops under 1,000 random reconfigurations at full load
      - Lossless frames dropped, from the scoreboard
-     - recfg_random with ``+RECFG_OPS=1000``
-     - none in 1,000 committed operations (60 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,159 cycles
+     - recfg_random with ``+RECFG_OPS=1000`` (``make recfg-long``)
+     - none in 1,000 committed operations (102 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,160 cycles (``make recfg-long``, revision d5fdfc0)
 
-The test list runs recfg_random with 500 operations to keep the suite short. The 1,000-operation run was made once with the plusarg.
+The test list runs recfg_random with 500 operations to keep the suite short, and ``make recfg-long`` runs it with 1,000.
 
 Cover points
 ------------
@@ -377,7 +380,7 @@ Gate-level simulation
 
 Each of the RU and DU rows counts as two groups and each APB output as one, 11 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
 
-``make synth`` on revision 095027b (1,859,469 cells, of which 355,733 registers and 6,501 macros) and ``make gls`` on revision e3b53ec, whose RTL is the same, gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256. The same two tests had also passed on the netlist of revision 44e0ff1, with the former macros.
+``make synth`` and ``make gls`` on revision e76e40e, whose RTL is that of the release (1,859,469 cells, of which 355,733 registers and 6,501 macros), gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256.
 
 .. list-table::
    :header-rows: 1
@@ -394,26 +397,26 @@ Each of the RU and DU rows counts as two groups and each APB output as one, 11 i
      - 14,005
      - 11 of 11 groups
      - 0 of 12,939
-     - 882 s
+     - 657 s
      - 4.1 GB
    * - smoke_dl (``GLS_TEST=smoke_dl``)
      - passed
      - 12,759
      - 11 of 11 groups
      - 0 of 11,693
-     - 1,151 s
-     - 4.8 GB
+     - 660 s
+     - 4.1 GB
 
-Each run used one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram, in the same number of cycles as on the RTL.
+The two ran at the same time, each on one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram, in the same number of cycles as on the RTL.
 
 Running
 -------
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-A clean-clone run of ``.ci/run`` with an empty home folder on revision e3b53ec, whose design, model, tests and proofs are those of this revision, ended with 210 passed and 0 failed in 66 minutes on eight cores, which three layouts shared for all of that time. It passed make lint and make elab on both builds, all 118 tests of make test on the simulator, all 53 proofs of make formal (1,730 s with two at a time), make coverage (98.6 % of the RTL's lines, 97.9 % of its branches and 126 of 126 cover points, 1,499 s and 5,608 s of processor time) and make mutants (34 rows killed, waived or proved equivalent). recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each on the simulator, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap and the tests listed under Known issues, with one test of each unit testbench. Under Verilator, mcast_drain_loaded and drain_with_standing_hold had failed the assertion FlushHeld of the flush unit because Verilator 5.052 kept one ``$past`` register for the two copies of that assertion in the unit's loop over the directions (see Known issues). A trace of the unit's registers showed the flush held with its queue unchanged for as long as ready was low, and the assertion is now stated on the unit's indexed ports. mcast_drain_loaded then failed its final count on Verilator, by one frame that took the new epoch five cycles after the drain began to flush RU port 5 and so had no copy there, and the scoreboard now follows the rule on flushed copies given above. recfg_pcp_over_flow_hold had stalled under Verilator in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, and now polls that condition once a cycle. The three pass on Verilator and on the simulator.
+A clean-clone run of ``.ci/run`` with an empty home folder on revision 4550ee1, whose design, model, tests and proofs are those of the release, ended with 211 passed and 0 failed in 22 minutes on eight cores, with no other heavy job on the machine. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (552 s), all 53 proofs of make formal (708 s), make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,116 s and 3,662 s of processor time), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 211 s). The run before the checks were put side by side took 66 minutes on eight cores shared with three layouts (revision e3b53ec). recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each on the simulator, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, with one test of each unit testbench. Under Verilator, mcast_drain_loaded and drain_with_standing_hold had failed the assertion FlushHeld of the flush unit because Verilator 5.052 kept one ``$past`` register for the two copies of that assertion in the unit's loop over the directions (see Known issues). A trace of the unit's registers showed the flush held with its queue unchanged for as long as ready was low, and the assertion is now stated on the unit's indexed ports. mcast_drain_loaded then failed its final count on Verilator, by one frame that took the new epoch five cycles after the drain began to flush RU port 5 and so had no copy there, and the scoreboard now follows the rule on flushed copies given above. recfg_pcp_over_flow_hold had stalled under Verilator in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, and now polls that condition once a cycle. The three pass on Verilator and on the simulator.
 
-In that run the tests below gave frames of either admission outcome (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
+In that run the tests below gave frames of either admission outcome, drr_long because its ports are oversubscribed, (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
 .. list-table::
    :header-rows: 1
@@ -423,6 +426,11 @@ In that run the tests below gave frames of either admission outcome (``METRIC un
      - hold_uncertain
      - hold_stood
      - HOLD_PENDING seen
+   * - drr_long
+     - 6,138
+     - 0
+     - 0
+     - 0
    * - residence
      - 525
      - 0
@@ -487,26 +495,47 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The full-size design misses 400 MHz in synthesis before repair (make synth, on revision 095027b): worst setup slack -4,782.6 ps at the slow corner over 21,331 failing endpoints, 16,147 of them in the downlink queue manager. The worst path runs from the ring head of an allocator bank through an adder to the write address of its 32 register-file macros, whose unbuffered fan-out the figure before repair charges in full. The layout estimate of the synthesis tool meets the clock by 97 ps. The full design is not laid out.
-     - Two rounds of pipelining took the worst slack from -347.1 ps over 11,490 endpoints to -215.3 ps over 2,329, and the copy budgets, the remap holds of multicast destinations and the per-queue selected-frame FIFOs added since brought it to -304.7 ps over 4,267 (revision f2e2606). The smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. The layout of lub_alloc meets WC setup by 145.8 ps after repair.
+     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 97.2 ps with no failing end point (make synth, revision e76e40e), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,782.6 ps at the slow corner over 21,331 end points, 16,147 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
+     - The figure before repair times unsized cells with no buffers, which no layout leaves, and the smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. Two rounds of pipelining before that change took the figure before repair from -347.1 ps to -215.3 ps. Every unit laid out alone meets setup and hold at both corners (make pnr, revision 7faa73b).
    * - \-
-     - The layout of lub_alloc (make pnr-lub_alloc, revision e3b53ec) misses BC hold by 1.5 ps at the read-address pin raddr_in[1] of one of its 512 fakeregfile_32x46 (bank 6, row 11), so make pnr fails on it. Its routes, setup and proof pass, as do those of the other ten units.
-     - The repair on the global routes left that pin 20 ps clear, and the detailed route took the rest. A second layout with a repair margin of 20 ps ended 2.9 ps short at another read-address pin. The flow repairs no hold after the detailed route, and no third attempt was made.
+     - The synthesis tool gives paths by the layout estimate only for the whole design, at most four of each kind, so most units in the table of worst paths have only a lower bound by the estimate (105.6 ps), not a figure of their own.
+     - No command of the tool times a chosen unit or end point by the estimate.
+   * - \-
+     - The equivalence proof of the downlink queue manager (make eqcheck, revision f5f9754) used 1,643 s of its budget of 1,800 s on two threads of a loaded machine, so a heavier load could end it with no answer, which fails the target.
+     - The netlist has 625,907 cells. The budget was not raised.
+   * - \-
+     - The hold repair on the extracted routes (make pnr, revision 7faa73b) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
+     - The stock flow repairs no hold after the detailed route, and one margin for every unit was kept simple. lub_recfg ends at 9.6 ps, under the aim, after the touched nets are routed again.
    * - \-
      - lub_buf and lub_qm are laid out only at a reduced size, lub_buf with 64 rows a bank (make pnr-lub_buf, ROWS=64, 111,321 cells and 64 macros) and lub_qm with 1,024 buffer cells (make pnr-lub_qm, CELLS=1024, 37,919 cells and 128 macros). At full size they have 215,569 cells with 1,024 macros and 70,308 cells with 2,048 macros.
      - The rows set only the macros and the row multiplexers of lub_buf, and its bank multiplexers and data registers for 1,024-bit cells stay at full size. No layout at full size was tried.
    * - \-
-     - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,187 um².
-     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revision e3b53ec).
+     - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,226 um².
+     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revisions e3b53ec and 7faa73b).
+   * - \-
+     - The equivalence reference of lub_rx, lub_adm, lub_csr, lub_recfg and the downlink lub_qm has findings of unknown values (constants, indexes and a memory read), which the proof takes as free inputs. They have not been reviewed one by one.
+     - Every job was proved with them (make eqcheck, revision f5f9754), and no design change was traced to them.
    * - \-
      - The layouts have no layout-versus-schematic check. The proof of make pnr covers the netlist that the router writes from its database, not the connectivity of the GDS.
      - The macros have no GDS in the platform, and no such check was set up.
    * - \-
-     - The time of make ci on two cores is not measured. The last clean-clone run took 66 minutes on eight cores shared with three layouts, of which make formal took 29 minutes and make coverage 25 minutes with 93 minutes of processor time, and the one before took 47 minutes on eight cores alone, so two cores would take about 100 to 120 minutes.
-     - Only eight-core runs were made. The Verilator builds of the top-level testbench take about a third of make coverage, and the proofs of the remap holds added 17 runs to make formal.
+     - make ci misses the aim of half an hour on two cores. A clean-clone .ci/run held to two cores of an otherwise idle machine (revision bcd6ca0) gave 211 passed and 0 failed in 65 minutes, of which make coverage took 62 minutes side by side with make formal (32 minutes) and make test (21 minutes), and make mutants 3 minutes after them. On eight cores it took 22 minutes (revision 4550ee1).
+     - About half of the processor time is make coverage, most of it in the constraint solver that Verilator starts for ``randomize()`` and in the builds of the top-level testbench, and another quarter is make formal. Nothing was dropped or shortened to reach these times.
    * - \-
-     - The last make coverage run reached 98.6 % of lines, 97.9 % of branches and 126 of 126 cover points. Unhit in rtl/ remain the read arms of FLOW_ETHERTYPE, LOSSLESS_CLASSES, HIST_BIN_WIDTH, IRQ_ENABLE, STAGE_KEY and STAGE_DEST and the default of one case in lub_csr_regs, the lean outcomes of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
-     - cov_csr writes each of those global registers with partial strobes and reads it back, and lean_cov_csr writes the shaper and copy registers in the lean build, so why those points stay unhit has not been traced from the ports. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
+     - The equivalence check of mutant m032 needs more than 8.6 GB of memory and reached 14.2 GB before it was stopped by the kernel on a shared machine while other checks ran, so make ci runs make mutants after the other checks. The job slots count processors, not memory.
+     - The check is a bounded proof over the whole unit. Running the checks side by side raises the peak memory of make ci.
+   * - \-
+     - Verilator 5.052 gives no count to a case or if arm that leaves a function by ``return`` before its end, and counts the body of such a function once at time zero. The arms of the old-value function ``local_old`` of lub_csr_regs therefore read zero and are excluded from make coverage.
+     - A fault of the coverage simulator. A print in a copy of the unit showed cov_csr taking all six register arms with partial strobes in the same run whose counters stayed at zero, and a small module outside the design showed the same for case and if arms. No other function in rtl/ returns before its end.
+   * - \-
+     - On an RU port, byte-deficit shares of three or four round-robin queues with frames of 64 to 9,216 bytes can miss 2 % of their weights in a window of 200,000 cycles even under an ideal scheduler, so drr_long checks two queues on RU port 3 and four on DU port 8.
+     - A model of an ideal byte-deficit scheduler with the testbench's size mix missed 2 % in 0.5 % of the windows with two queues, 11.5 % with three and 61 % with four, because a 25G port sends only about 1.5 million bytes a window. The requirement gives no window length or byte count per queue for the RU ports.
+   * - \-
+     - drr_long keeps DU port 8 oversubscribed only through the monitor's random tready at 50 %, and shows the backlog of the queues under test by QUEUE_FRAMES samples every 4,096 cycles, not in every cycle. It compares bytes a window with the model, not the order of service.
+     - The 512-bit egress takes beats faster than 100G, so eight RU ports at line rate cannot keep it backlogged. The queue of priority 5 that is not under test can move where a round starts, so the model's order is printed and not checked.
+   * - \-
+     - The last make coverage run reached 99.4 % of lines, 98.4 % of branches and 126 of 126 cover points. Unhit in rtl/ remain the false arms of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
+     - The false arm of each condition on MCAST_EN or SHAPER_EN cannot be taken in the default build, and the lean build, where it would be taken when lean_cov_csr writes those registers, gave no count for it. Whether Verilator removes the constant condition there before it places its counters was not checked. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
    * - \-
      - Verilator 5.052 keeps one register for the ``$past`` of matching arguments in the copies of a generate loop, so an assertion on ``$past`` or ``$stable`` of a signal declared inside the loop checks the wrong copy under Verilator. FlushHeld of the flush unit was affected and is written on the indexed ports.
      - A fault of the coverage simulator. The generated code was searched once and no other assertion was affected, but no check finds new cases.
