@@ -48,8 +48,10 @@ run_one() {
   if [ "$status" = survived ] && [[ "$waiver" =~ ^equivalent\ over\ ([0-9]+)\ cycles ]]; then
     if dv/mutants/equiv.sh "$file" "$target" "$old" "$new" "${BASH_REMATCH[1]}" > "$copy/equiv.log" 2>&1; then
       status="$waiver"
-    else
+    elif grep -q 'proof did fail' "$copy/equiv.log"; then
       status="survived, not equivalent over ${BASH_REMATCH[1]} cycles"
+    else
+      status="survived, the equivalence check over ${BASH_REMATCH[1]} cycles did not finish"
     fi
   elif [ "$status" = survived ] && [ -n "$waiver" ]; then
     status="waived, $waiver"
