@@ -159,6 +159,12 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - mcast_flood
      - Both DU ports at line rate into six groups that cover every RU port, with copy budgets that refuse a copy only at 1,024 copies.
      - Every copy delivered once and in order, counters, an empty buffer afterwards.
+   * - mcast_lossless_paused_member
+     - A lossless group of RU ports 0 to 2 from DU port 8 under background load, with priority 6 of port 1 paused until its copy headroom fills, while the DU partner honours XOFF, then released.
+     - XOFF of port 8 priority 6 set while port 1 holds its copies and cleared after the release, COPY_USED and PP_COPIES against the model, zero COPY_DROPS and no LOSSLESS_DROP, every lossless frame delivered on all three members.
+   * - mcast_lossy_slow_member
+     - A lossy group of RU ports 0 to 3 with a lossy copy budget of 16 on port 3, first with port 3 paused, then with the tready of port 3 high in 3 % of cycles.
+     - The other members deliver every frame, port 3 delivers exactly the 16 first copies and then fewer copies than frames, COPY_LOSSY_USED, COPY_USED, COPY_DROPS, MC_CELLS and FREE_CELLS against the frames sent, no LOSSLESS_DROP, an empty buffer afterwards.
    * - mcast_drain_depth
      - Sixteen copies each on paused RU ports 0 and 1, then port 0 drained while port 1 stays paused.
      - COPY_USED, COPY_LOSSY_USED, QUEUE_FRAMES and MC_CELLS against the frames sent, zero QUEUE_DEPTH on the member queues throughout, zero COPY_USED[0] after the drain while port 1 holds its copies, every copy of port 1 delivered, zero COPY_USED and MC_CELLS at the end.
@@ -244,7 +250,7 @@ Targets
    * - Target
      - Measurement
      - Test
-     - Last result (``make test`` on revision 016f5f8 unless named)
+     - Last result (``make test`` on revision 63bba68 unless named)
    * - 100G egress at 99.5 % or more of offered load
      - Bytes of frames first presented on the DU port in a 100,000-cycle window over bytes of frames for that port whose last beat was received in it (``METRIC throughput_du_min``)
      - throughput
@@ -256,15 +262,15 @@ Targets
    * - Commit effective within 1,300 cycles
      - CROSS_TIME of each named port after the wait (``METRIC cross_time_portN``)
      - recfg_basic, drain_port
-     - 930 cycles at worst (``make test`` in the release run, revision 4550ee1)
+     - 930 cycles at worst (``make test``)
    * - Round-robin shares within 2 %
      - Byte share of each queue over the backlogged window (``METRIC drr_share_error_qN``), and over each window of 200,000 cycles (``METRIC drr_long_portP_windowW_worst``)
      - sched_strict_drr, drr_long (one window in the test list, four in ``make drr-long``)
-     - 0.5 % at worst, on queue 64 (sched_strict_drr), and 1.22 % at worst over four windows, on queue 64 (``make drr-long``, revision 782fae1)
+     - 0.5 % at worst, on queue 64 (sched_strict_drr), and 1.22 % at worst over four windows, on queue 64 (``make drr-long``, revision 63bba68)
    * - Zero lossless drops under 1,000 random reconfigurations at full load
      - Lossless frames dropped, from the scoreboard
      - recfg_random with ``+RECFG_OPS=1000`` (``make recfg-long``)
-     - none in 1,000 committed operations (102 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,160 cycles (``make recfg-long``, revision d5fdfc0)
+     - none in 1,000 committed operations (102 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,160 cycles (``make recfg-long``, revision 63bba68)
 
 The test list runs recfg_random with 500 operations to keep the suite short, and ``make recfg-long`` runs it with 1,000.
 
@@ -474,8 +480,6 @@ In that run the tests below gave frames of either admission outcome, drr_long be
 
 The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold, mcast_drain_return, hold_staged_removal and mcast_residence_uplink passed in that run on the simulator and under Verilator in make coverage. mcast_residence_uplink took 367 s there, the longest of the coverage runs, against the limit of 600 s that its line in the test list sets.
 
-The tests hold_staged_removal and mcast_residence_uplink were added after that, with the model taking a flow entry staged and removed again before the commit as a removal. They and the other 38 tests, top-level and unit, that the filter ``recfg|remap|hold|mcast`` selects were run on the simulator three at a time and all passed, and so did stage_errors, cov_classify and lean_cov_classify. mcast_residence_uplink was then shortened to 182 frames and run again alone, and passed. With the model before that change, hold_staged_removal fails as it should: the model gives the staged and removed entry no hold, expects the commit of the PCP entry to be accepted where it is refused with HOLD_PENDING, and reports the parked frames as lost or out of order in queues 69 and 75. Under Verilator, each from a build of its own with the seed of the test list, hold_staged_removal passed with 17 seconds of processor time and mcast_residence_uplink with 91 seconds (365 seconds of wall time on a loaded machine, against its limit of 600). There mcast_residence_uplink saw 330 copies in 65 frames leave one cycle later than with the uplink idle, and none later, since the random stream of the load differs from the simulator's.
-
 Known issues
 ------------
 
@@ -489,14 +493,17 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Issue
      - Reason
    * - \-
+     - The later work of the requirements is not built: frame preemption (IEEE 802.1Qbu) on egress, time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
+     - It follows release 1.0, one feature at a time.
+   * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
-     - Grants are steered by free-cell count so that this is rare, but it is not prevented.
+     - Grants are steered by free-cell count so that this is rare, but it is not prevented. Cells are still written into that bank at that rate, so ingress slows and does not stop, and free cells return to the other banks as egress reads them. The allocator unit tests leave the last free cells in one bank, and no top-level test does.
    * - \-
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
      - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 97.2 ps with no failing end point (make synth, revision e76e40e), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,782.6 ps at the slow corner over 21,331 end points, 16,147 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
-     - The figure before repair times unsized cells with no buffers, which no layout leaves, and the smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. Two rounds of pipelining before that change took the figure before repair from -347.1 ps to -215.3 ps. Every unit laid out alone meets setup and hold at both corners (make pnr, revision 7faa73b).
+     - The figure before repair times unsized cells with no buffers, which no layout leaves, and the smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. Two rounds of pipelining before that change took the figure before repair from -347.1 ps to -215.3 ps. Every unit laid out alone meets setup and hold at both corners (make pnr, revision 63bba68).
    * - \-
      - The synthesis tool gives paths by the layout estimate only for the whole design, at most four of each kind, so most units in the table of worst paths have only a lower bound by the estimate (105.6 ps), not a figure of their own.
      - No command of the tool times a chosen unit or end point by the estimate.
@@ -504,14 +511,17 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The equivalence proof of the downlink queue manager (make eqcheck, revision f5f9754) used 1,643 s of its budget of 1,800 s on two threads of a loaded machine, so a heavier load could end it with no answer, which fails the target.
      - The netlist has 625,907 cells. The budget was not raised.
    * - \-
-     - The hold repair on the extracted routes (make pnr, revision 7faa73b) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
+     - The hold repair on the extracted routes (make pnr, revision 63bba68) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
      - The stock flow repairs no hold after the detailed route, and one margin for every unit was kept simple. lub_recfg ends at 9.6 ps, under the aim, after the touched nets are routed again.
    * - \-
      - lub_buf and lub_qm are laid out only at a reduced size, lub_buf with 64 rows a bank (make pnr-lub_buf, ROWS=64, 111,321 cells and 64 macros) and lub_qm with 1,024 buffer cells (make pnr-lub_qm, CELLS=1024, 37,919 cells and 128 macros). At full size they have 215,569 cells with 1,024 macros and 70,308 cells with 2,048 macros.
      - The rows set only the macros and the row multiplexers of lub_buf, and its bank multiplexers and data registers for 1,024-bit cells stay at full size. No layout at full size was tried.
    * - \-
+     - make pnr lays out each unit in its own default parameters, which are those of the uplink, so the downlink's lub_qm (NUM_OUT=8, MCAST_EN=1, 625,907 cells at full size), lub_tx (NUM_OUT=8, DATA_W=64), lub_rx of the DU ports (DATA_W=512) and lub_merge (NUM_IN=2) have no layout. Their timing rests on the layout estimate of the full-size build.
+     - The layout flow takes one parameter set per unit. The downlink queue manager holds 16,147 of the 21,331 end points that fail before repair, so it is the first that a layout of the downlink sets should take.
+   * - \-
      - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,226 um².
-     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revisions e3b53ec and 7faa73b).
+     - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revisions e3b53ec and 63bba68).
    * - \-
      - The equivalence reference of lub_rx, lub_adm, lub_csr, lub_recfg and the downlink lub_qm has findings of unknown values (constants, indexes and a memory read), which the proof takes as free inputs. They have not been reviewed one by one.
      - Every job was proved with them (make eqcheck, revision f5f9754), and no design change was traced to them.
@@ -525,8 +535,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The equivalence check of mutant m032 needs more than 8.6 GB of memory and reached 14.2 GB before it was stopped by the kernel on a shared machine while other checks ran, so make ci runs make mutants after the other checks. The job slots count processors, not memory.
      - The check is a bounded proof over the whole unit. Running the checks side by side raises the peak memory of make ci.
    * - \-
-     - Verilator 5.052 gives no count to a case or if arm that leaves a function by ``return`` before its end, and counts the body of such a function once at time zero. The arms of the old-value function ``local_old`` of lub_csr_regs therefore read zero and are excluded from make coverage.
-     - A fault of the coverage simulator. A print in a copy of the unit showed cov_csr taking all six register arms with partial strobes in the same run whose counters stayed at zero, and a small module outside the design showed the same for case and if arms. No other function in rtl/ returns before its end.
+     - Verilator 5.052 gives no count to the case arms of the old-value function ``local_old`` of lub_csr_regs, each of which leaves the function by ``return``, and counts its body once at time zero. These arms read zero and are excluded from make coverage.
+     - A fault of the coverage simulator. A print in a copy of the unit showed cov_csr taking all six register arms with partial strobes in the same run whose counters stayed at zero, and a small module outside the design showed the same for case and if arms. The decode functions of the register package, whose arms also return, are counted. They are called inside always blocks, while local_old is called from a continuous assignment, and whether that is what sets it apart was not checked.
    * - \-
      - On an RU port, byte-deficit shares of three or four round-robin queues with frames of 64 to 9,216 bytes can miss 2 % of their weights in a window of 200,000 cycles even under an ideal scheduler, so drr_long checks two queues on RU port 3 and four on DU port 8.
      - A model of an ideal byte-deficit scheduler with the testbench's size mix missed 2 % in 0.5 % of the windows with two queues, 11.5 % with three and 61 % with four, because a 25G port sends only about 1.5 million bytes a window. The requirement gives no window length or byte count per queue for the RU ports.
