@@ -386,7 +386,7 @@ Gate-level simulation
 
 Each of the RU and DU rows counts as two groups and each APB output as one, 11 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
 
-``make synth`` and ``make gls`` on revision e76e40e, whose RTL is that of the release (1,859,469 cells, of which 355,733 registers and 6,501 macros), gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256.
+``make synth`` and ``make gls`` on revision 63bba68 (1,859,469 cells, of which 355,733 registers and 6,501 macros), gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256.
 
 .. list-table::
    :header-rows: 1
@@ -403,17 +403,17 @@ Each of the RU and DU rows counts as two groups and each APB output as one, 11 i
      - 14,005
      - 11 of 11 groups
      - 0 of 12,939
-     - 657 s
-     - 4.1 GB
+     - 463 s
+     - 4.2 GB
    * - smoke_dl (``GLS_TEST=smoke_dl``)
      - passed
      - 12,759
      - 11 of 11 groups
      - 0 of 11,693
-     - 660 s
-     - 4.1 GB
+     - 429 s
+     - 4.3 GB
 
-The two ran at the same time, each on one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram, in the same number of cycles as on the RTL.
+The two ran one after the other, each on one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram. smoke_ul took the same 14,005 cycles as on the RTL, and smoke_dl was not run on the RTL beside it.
 
 Running
 -------
@@ -502,14 +502,14 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 97.2 ps with no failing end point (make synth, revision e76e40e), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,782.6 ps at the slow corner over 21,331 end points, 16,147 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
+     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 97.2 ps with no failing end point (make synth, revision 63bba68), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,782.6 ps at the slow corner over 21,331 end points, 16,147 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
      - The figure before repair times unsized cells with no buffers, which no layout leaves, and the smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. Two rounds of pipelining before that change took the figure before repair from -347.1 ps to -215.3 ps. Every unit laid out alone meets setup and hold at both corners (make pnr, revision 63bba68).
    * - \-
      - The synthesis tool gives paths by the layout estimate only for the whole design, at most four of each kind, so most units in the table of worst paths have only a lower bound by the estimate (105.6 ps), not a figure of their own.
      - No command of the tool times a chosen unit or end point by the estimate.
    * - \-
-     - The equivalence proof of the downlink queue manager (make eqcheck, revision f5f9754) used 1,643 s of its budget of 1,800 s on two threads of a loaded machine, so a heavier load could end it with no answer, which fails the target.
-     - The netlist has 625,907 cells. The budget was not raised.
+     - The equivalence check of the downlink queue manager needs most of its budget of 1,800 s on two threads, so make eqcheck can end that job with no answer, which fails the target. On revision 63bba68 its first run used the whole budget and left 8 compare points undecided, and a second run of the job alone, with the same netlist, proved it with 1,611 s of check time.
+     - The netlist has 625,907 cells, and the solver's time varies from run to run. The budget was not raised.
    * - \-
      - The hold repair on the extracted routes (make pnr, revision 63bba68) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
      - The stock flow repairs no hold after the detailed route, and one margin for every unit was kept simple. lub_recfg ends at 9.6 ps, under the aim, after the touched nets are routed again.
@@ -524,7 +524,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revisions e3b53ec and 63bba68).
    * - \-
      - The equivalence reference of lub_rx, lub_adm, lub_csr, lub_recfg and the downlink lub_qm has findings of unknown values (constants, indexes and a memory read), which the proof takes as free inputs. They have not been reviewed one by one.
-     - Every job was proved with them (make eqcheck, revision f5f9754), and no design change was traced to them.
+     - Every job was proved with them (make eqcheck, revision 63bba68, the downlink queue manager in its second run), and no design change was traced to them.
    * - \-
      - The layouts have no layout-versus-schematic check. The proof of make pnr covers the netlist that the router writes from its database, not the connectivity of the GDS.
      - The macros have no GDS in the platform, and no such check was set up.
@@ -584,7 +584,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Bank collisions are left to chance. Every copy stayed within its bound, with 16 cycles to spare at worst.
    * - \-
      - The gate-level run (make gls) covers one top-level test at a time, smoke_ul and smoke_dl so far, of the default build on the netlist before layout, with zero delays and no timing checks, and is outside CI. The lean build has no netlist run.
-     - No layout of the full design exists, so there is neither a routed netlist nor delays to simulate. A run of the full netlist takes 15 to 20 minutes and 4 to 5 GB on a shared machine.
+     - No layout of the full design exists, so there is neither a routed netlist nor delays to simulate. A run of the full netlist took 7 to 8 minutes and 4.3 GB on a shared machine (make gls, revision 63bba68).
    * - \-
      - A flow entry staged and removed again before the commit gives the holds of a removal, so its frames are parked until its old queues drain and its holds count toward REMAP_FULL and HOLD_PENDING, although its destination does not change.
      - The staging log keeps no record that the flow ends where it began, so the specification treats the row as the removal of a flow that had no entry (hold_staged_removal).
