@@ -420,9 +420,9 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
-A clean-clone run of ``.ci/run`` with an empty home folder on revision 4550ee1, whose design, model, tests and proofs are those of the release, ended with 211 passed and 0 failed in 22 minutes on eight cores, with no other heavy job on the machine. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (552 s), all 53 proofs of make formal (708 s), make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,116 s and 3,662 s of processor time), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 211 s). The run before the checks were put side by side took 66 minutes on eight cores shared with three layouts (revision e3b53ec). recfg_random, recfg_epoch_wrap, mcast_flood and throughput take 40 to 140 seconds each on the simulator, and the others between 1 and 60 seconds. make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, with one test of each unit testbench. Under Verilator, mcast_drain_loaded and drain_with_standing_hold had failed the assertion FlushHeld of the flush unit because Verilator 5.052 kept one ``$past`` register for the two copies of that assertion in the unit's loop over the directions (see Known issues). A trace of the unit's registers showed the flush held with its queue unchanged for as long as ready was low, and the assertion is now stated on the unit's indexed ports. mcast_drain_loaded then failed its final count on Verilator, by one frame that took the new epoch five cycles after the drain began to flush RU port 5 and so had no copy there, and the scoreboard now follows the rule on flushed copies given above. recfg_pcp_over_flow_hold had stalled under Verilator in a wait whose condition calls a function of the ingress driver, which Verilator evaluates once and does not wake again, and now polls that condition once a cycle. The three pass on Verilator and on the simulator.
+A clean-clone run of ``.ci/run`` with an empty home folder on revision 2f7d55e, whose design, tests and proofs are those of the release, ended with 211 passed and 0 failed in 28 minutes on eight processors, six of them for its first 21 minutes while an equivalence job held the other two. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (850 s), all 53 proofs of make formal (1,377 s) and make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,479 s), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 228 s). An earlier clean-clone run of revision 63bba68, with the same design, tests and proofs, was held to two processors while layouts, synthesis and equivalence runs used the other six. It passed everything but mutant m032, whose equivalence check the kernel stopped at 14.2 GB (see Known issues), and took 80 minutes, with make coverage 4,581 s, make formal 2,405 s and make test 1,465 s side by side and make mutants 242 s after them. On the simulator recfg_random and recfg_epoch_wrap take about two minutes each, drr_long about one, and every other test under 35 s (make test, revision 63bba68). make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, and the unit tests not in its skip list.
 
-In that run the tests below gave frames of either admission outcome, drr_long because its ports are oversubscribed, (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
+In the run of revision 2f7d55e the tests below gave frames of either admission outcome, drr_long because its ports are oversubscribed, (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
 .. list-table::
    :header-rows: 1
@@ -478,7 +478,7 @@ In that run the tests below gave frames of either admission outcome, drr_long be
      - 32
      - 44
 
-The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold, mcast_drain_return, hold_staged_removal and mcast_residence_uplink passed in that run on the simulator and under Verilator in make coverage. mcast_residence_uplink took 367 s there, the longest of the coverage runs, against the limit of 600 s that its line in the test list sets.
+The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold, mcast_drain_return, hold_staged_removal and mcast_residence_uplink passed in that run on the simulator and under Verilator in make coverage. mcast_residence_uplink took 235 s there, the longest of the coverage runs, against the limit of 600 s that its line in the test list sets.
 
 Known issues
 ------------
@@ -529,10 +529,10 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The layouts have no layout-versus-schematic check. The proof of make pnr covers the netlist that the router writes from its database, not the connectivity of the GDS.
      - The macros have no GDS in the platform, and no such check was set up.
    * - \-
-     - make ci misses the aim of half an hour on two cores. A clean-clone .ci/run held to two cores of an otherwise idle machine (revision bcd6ca0) gave 211 passed and 0 failed in 65 minutes, of which make coverage took 62 minutes side by side with make formal (32 minutes) and make test (21 minutes), and make mutants 3 minutes after them. On eight cores it took 22 minutes (revision 4550ee1).
+     - make ci misses the aim of half an hour on two cores. A clean-clone .ci/run of revision 63bba68 held to two processors, with other heavy jobs on the other six, took 80 minutes, of which make coverage took 76 minutes side by side with make formal (40 minutes) and make test (24 minutes), and make mutants 4 minutes after them. On eight processors a clean-clone run of revision 2f7d55e took 28 minutes, which meets the aim there.
      - About half of the processor time is make coverage, most of it in the constraint solver that Verilator starts for ``randomize()`` and in the builds of the top-level testbench, and another quarter is make formal. Nothing was dropped or shortened to reach these times.
    * - \-
-     - The equivalence check of mutant m032 needs more than 8.6 GB of memory and reached 14.2 GB before it was stopped by the kernel on a shared machine while other checks ran, so make ci runs make mutants after the other checks. The job slots count processors, not memory.
+     - The equivalence check of mutant m032 needs more than 8.6 GB of memory, so make ci runs make mutants after the other checks. It reached 14.2 GB before the kernel stopped it in the clean-clone run of revision 63bba68, while an equivalence job of make eqcheck held 10 GB of the machine's 23 GB, and that row then failed. It passed in the clean-clone run of revision 2f7d55e, which had the machine alone. The job slots count processors, not memory.
      - The check is a bounded proof over the whole unit. Running the checks side by side raises the peak memory of make ci.
    * - \-
      - Verilator 5.052 gives no count to the case arms of the old-value function ``local_old`` of lub_csr_regs, each of which leaves the function by ``return``, and counts its body once at time zero. These arms read zero and are excluded from make coverage.
