@@ -539,7 +539,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A fault of the coverage simulator. A print in a copy of the unit showed cov_csr taking all six register arms with partial strobes in the same run whose counters stayed at zero, and a small module outside the design showed the same for case and if arms. The decode functions of the register package, whose arms also return, are counted. They are called inside always blocks, while local_old is called from a continuous assignment, and whether that is what sets it apart was not checked.
    * - \-
      - On an RU port, byte-deficit shares of three or four round-robin queues with frames of 64 to 9,216 bytes can miss 2 % of their weights in a window of 200,000 cycles even under an ideal scheduler, so drr_long checks two queues on RU port 3 and four on DU port 8.
-     - A model of an ideal byte-deficit scheduler with the testbench's size mix missed 2 % in 0.5 % of the windows with two queues, 11.5 % with three and 61 % with four, because a 25G port sends only about 1.5 million bytes a window. The requirement gives no window length or byte count per queue for the RU ports.
+     - A model of an ideal byte-deficit scheduler with the testbench's size mix, a script that is not part of the repository, missed 2 % in 0.5 % of the windows with two queues, 11.5 % with three and 61 % with four, because a 25G port sends only about 1.5 million bytes a window. The requirement gives no window length or byte count per queue for the RU ports.
    * - \-
      - drr_long keeps DU port 8 oversubscribed only through the monitor's random tready at 50 %, and shows the backlog of the queues under test by QUEUE_FRAMES samples every 4,096 cycles, not in every cycle. It compares bytes a window with the model, not the order of service.
      - The 512-bit egress takes beats faster than 100G, so eight RU ports at line rate cannot keep it backlogged. The queue of priority 5 that is not under test can move where a round starts, so the model's order is printed and not checked.
