@@ -12,6 +12,7 @@ package lub_pkg;
 
   // directions
   localparam int unsigned NUM_DIRS = 2;
+  localparam int unsigned NUM_STREAMS = 2;
   localparam int unsigned DIR_UL = 0;
   localparam int unsigned DIR_DL = 1;
 
@@ -99,6 +100,12 @@ package lub_pkg;
   typedef logic [CNT_W-1:0] lub_cnt_t;
   typedef logic [EPOCH_W-1:0] lub_epoch_t;
   typedef logic [PORT_W-1:0] lub_port_t;
+
+  // transmit streams of an egress port
+  typedef enum logic {
+    STREAM_EXPRESS = 1'b0,
+    STREAM_PREEMPT = 1'b1
+  } lub_stream_e;
   typedef logic [QUEUE_W-1:0] lub_queue_t;
   typedef logic [FLOW_KEY_W-1:0] lub_flow_key_t;
 
@@ -321,6 +328,8 @@ package lub_pkg;
     logic [7:0] wire_overhead;
     logic [RATE_W-1:0] shaper_rate;
     logic [BURST_W-1:0] shaper_burst;
+    logic preempt_active;
+    logic [NUM_PRIOS-1:0] preempt_mask;
   } lub_port_cfg_t;
 
   // per-queue configuration, plain registers
