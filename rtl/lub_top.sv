@@ -5,7 +5,8 @@ module lub_top
 #(
     parameter bit MCAST_EN  = 1'b1,
     parameter bit SHAPER_EN = 1'b1,
-    parameter bit HIST_EN   = 1'b1
+    parameter bit HIST_EN   = 1'b1,
+    parameter bit PREEMPT_EN = 1'b1
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -22,6 +23,12 @@ module lub_top
     output logic [      NUM_RU-1:0][ RES_TIME_W-1:0] ru_m_tuser_o,
     output logic [      NUM_RU-1:0]                  ru_m_tvalid_o,
     input  logic [      NUM_RU-1:0]                  ru_m_tready_i,
+    output logic [      NUM_RU-1:0][  RU_DATA_W-1:0] ru_pm_tdata_o,
+    output logic [      NUM_RU-1:0][RU_DATA_W/8-1:0] ru_pm_tkeep_o,
+    output logic [      NUM_RU-1:0]                  ru_pm_tlast_o,
+    output logic [      NUM_RU-1:0][ RES_TIME_W-1:0] ru_pm_tuser_o,
+    output logic [      NUM_RU-1:0]                  ru_pm_tvalid_o,
+    input  logic [      NUM_RU-1:0]                  ru_pm_tready_i,
     input  logic [      NUM_RU-1:0][  NUM_PRIOS-1:0] ru_pause_i,
     output logic [      NUM_RU-1:0][  NUM_PRIOS-1:0] ru_xoff_o,
     // distributed-unit ports
@@ -37,6 +44,12 @@ module lub_top
     output logic [      NUM_DU-1:0][ RES_TIME_W-1:0] du_m_tuser_o,
     output logic [      NUM_DU-1:0]                  du_m_tvalid_o,
     input  logic [      NUM_DU-1:0]                  du_m_tready_i,
+    output logic [      NUM_DU-1:0][  DU_DATA_W-1:0] du_pm_tdata_o,
+    output logic [      NUM_DU-1:0][DU_DATA_W/8-1:0] du_pm_tkeep_o,
+    output logic [      NUM_DU-1:0]                  du_pm_tlast_o,
+    output logic [      NUM_DU-1:0][ RES_TIME_W-1:0] du_pm_tuser_o,
+    output logic [      NUM_DU-1:0]                  du_pm_tvalid_o,
+    input  logic [      NUM_DU-1:0]                  du_pm_tready_i,
     input  logic [      NUM_DU-1:0][  NUM_PRIOS-1:0] du_pause_i,
     output logic [      NUM_DU-1:0][  NUM_PRIOS-1:0] du_xoff_o,
     // registers
@@ -861,5 +874,17 @@ module lub_top
   `LUB_ASSERT(ChargedWithinHeld,
               32'(charged_cells) <= 32'(cells_held[DIR_UL]) + 32'(cells_held[DIR_DL]), clk_i,
               core_rst_n)
+
+  // preemptable streams, idle until the read engines drive them
+  assign ru_pm_tdata_o  = '0;
+  assign ru_pm_tkeep_o  = '0;
+  assign ru_pm_tlast_o  = '0;
+  assign ru_pm_tuser_o  = '0;
+  assign ru_pm_tvalid_o = '0;
+  assign du_pm_tdata_o  = '0;
+  assign du_pm_tkeep_o  = '0;
+  assign du_pm_tlast_o  = '0;
+  assign du_pm_tuser_o  = '0;
+  assign du_pm_tvalid_o = '0;
 
 endmodule
