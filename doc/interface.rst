@@ -1,7 +1,7 @@
 Lubumbashi-TM interface specification
 =====================================
 
-Lubumbashi-TM is a store-and-forward shared-buffer traffic manager for a 5G fronthaul aggregator. Eight 25GbE radio-unit (RU) ports and two 100GbE distributed-unit (DU) ports share a buffer of 16,384 cells of 128 bytes (2 MiB). Frames from the RU ports go up to the DU ports (uplink), and frames from the DU ports go down to the RU ports (downlink, the only direction with multicast). The block runs on one core clock of 400 MHz, and its registers sit on an APB4 port with a clock of its own.
+Lubumbashi-TM is a store-and-forward shared-buffer traffic manager for a 5G fronthaul aggregator. Eight 25GbE radio-unit (RU) ports and two 100GbE distributed-unit (DU) ports share a buffer of 16,384 cells of 128 bytes (2 MiB). Frames from the RU ports go up to the DU ports (uplink), and frames from the DU ports go down to the RU ports (downlink, the only direction with multicast). Each egress port has two transmit streams for frame preemption (IEEE 802.1Qbu), express and preemptable, which the MAC merge sublayer of IEEE 802.3br joins on the link. Fragmentation, reassembly and verification stay in the MAC. The block runs on one core clock of 400 MHz, and its registers sit on an APB4 port with a clock of its own.
 
 This document specifies what is seen at the ports and registers, completely enough for a model and tests to be written from it. The register map is in the section Registers, included at the end.
 
@@ -28,6 +28,8 @@ Ports and numbering
      - 64 to 79 (uplink)
 
 Queue q belongs to egress port q / 8 and has egress priority q % 8. Each port owns eight queues.
+
+Every egress port sends on two streams of the same width: the express stream (``m``) and the preemptable stream (``pm``). A frame is sent whole on one of them.
 
 Top-level signals
 -----------------
@@ -77,27 +79,51 @@ All stream, pause and XOFF signals are synchronous to ``clk_i``. Array signals c
    * - ru_m_tdata_o, du_m_tdata_o
      - out
      - 64, 512
-     - Egress data.
+     - Express egress data.
    * - ru_m_tkeep_o, du_m_tkeep_o
      - out
      - 8, 64
-     - Egress byte enables, all ones except on the last beat of a frame.
+     - Express egress byte enables, all ones except on the last beat of a frame.
    * - ru_m_tlast_o, du_m_tlast_o
      - out
      - 1
-     - Last beat of a frame.
+     - Last beat of an express frame.
    * - ru_m_tuser_o, du_m_tuser_o
      - out
      - 16
-     - Residence time in core cycles on the first beat of each frame, zero on other beats.
+     - Residence time in core cycles on the first beat of each express frame, zero on other beats.
    * - ru_m_tvalid_o, du_m_tvalid_o
      - out
      - 1
-     - Egress beat valid.
+     - Express egress beat valid.
    * - ru_m_tready_i, du_m_tready_i
      - in
      - 1
-     - Egress beat taken by the MAC.
+     - Express egress beat taken by the MAC.
+   * - ru_pm_tdata_o, du_pm_tdata_o
+     - out
+     - 64, 512
+     - Preemptable egress data.
+   * - ru_pm_tkeep_o, du_pm_tkeep_o
+     - out
+     - 8, 64
+     - Preemptable egress byte enables, all ones except on the last beat of a frame.
+   * - ru_pm_tlast_o, du_pm_tlast_o
+     - out
+     - 1
+     - Last beat of a preemptable frame.
+   * - ru_pm_tuser_o, du_pm_tuser_o
+     - out
+     - 16
+     - Residence time in core cycles on the first beat of each preemptable frame, zero on other beats.
+   * - ru_pm_tvalid_o, du_pm_tvalid_o
+     - out
+     - 1
+     - Preemptable egress beat valid.
+   * - ru_pm_tready_i, du_pm_tready_i
+     - in
+     - 1
+     - Preemptable egress beat taken by the MAC.
    * - ru_pause_i, du_pause_i
      - in
      - 8
@@ -145,6 +171,9 @@ Build parameters
    * - HIST_EN
      - 1
      - The residence-time histogram is removed.
+   * - PREEMPT_EN
+     - 1
+     - The preemptable streams are removed. Their tvalid outputs are held low, and every queue uses the express stream.
 
 The registers of a removed feature read as zero and ignore writes.
 
@@ -169,7 +198,7 @@ Clocks and resets
 
 Both resets are active low, asserted asynchronously and released through a synchronizer inside their domain. No port accepts a transfer while the logic behind it is in reset.
 
-A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. An egress frame cut by the reset ends without tlast, and the MAC must treat a core reset as an abort. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
+A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. An egress frame cut by the reset, on either stream, ends without tlast, and the MAC must treat a core reset as an abort of both streams. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
 
 A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration and counters untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after a register-domain reset ends is carried out normally. After a core reset, accesses complete with PSLVERR and no effect until STATUS.INIT_DONE is set, and are carried out normally from then on.
 
@@ -266,11 +295,11 @@ Queueing and egress
 
 A frame is stored whole before it is scheduled. It is enqueued in the cycle after its last cell is written, and frames of one queue leave in the order they were enqueued. Frames of one ingress port that go to one queue are enqueued in their arrival order, so per-flow order holds.
 
-Each egress port has its own scheduler over its eight queues. A queue is eligible when it holds a frame, its priority is not paused, it is enabled, the port is enabled, and (with SHAPER_EN) neither its shaper nor the port's shaper is negative. Queues with QUEUE_CFG.STRICT set are served first, highest priority first. The remaining queues share the port by byte-deficit round robin. A queue is served while its deficit is positive, and the head frame's length is subtracted when it is selected. When no eligible queue has a positive deficit, every queue's quantum is added to its deficit. Over a long window each backlogged queue therefore gets a share of the bytes proportional to its quantum.
+Each egress port has its own scheduler over its eight queues, which makes at most one selection per cycle. A selection names a queue and the stream that will carry its frame. A queue is eligible when it holds a frame, its priority is not paused, it is enabled, the port is enabled, it is on its configured stream (see Transmit streams), and (with SHAPER_EN) neither its shaper nor the port's shaper is negative. Queues with QUEUE_CFG.STRICT set are served first, highest priority first, on the express stream. The remaining queues of each stream share that stream by byte-deficit round robin. A queue is served while its deficit is positive, and the head frame's length is subtracted when it is selected. When no eligible queue of a stream has a positive deficit, the quantum of each queue of that stream is added to its deficit. Over a long window each backlogged queue therefore gets a share of its stream's bytes proportional to its quantum.
 
 A token-bucket shaper adds its rate (bytes per cycle, 16 fraction bits) every cycle up to its burst, and subtracts the frame length plus the port's WIRE_OVERHEAD when a frame is selected. A rate of zero turns the shaper off.
 
-The scheduler decides on backlogged queues, those holding at least one frame. The strict winner is the highest-priority backlogged eligible strict queue, and while its head frame is not yet ready for selection nothing else is selected. Among the other queues, the round robin starts its scan at the queue it served last, so that queue keeps its turn while its deficit stays positive. Deficits are signed, start at zero, and are updated in each cycle by exactly one of the rules below.
+The scheduler decides on backlogged queues, those holding at least one frame. The strict winner is the highest-priority backlogged eligible strict queue, and while its head frame is not yet ready for selection nothing else is selected on either stream. Among the other queues, the round robin of each stream starts its scan at the queue it served last on that stream, so that queue keeps its turn while its deficit stays positive. Deficits are kept per queue. They are signed, start at zero, and are updated in each cycle by exactly one of the rules below.
 
 .. list-table::
    :header-rows: 1
@@ -278,22 +307,42 @@ The scheduler decides on backlogged queues, those holding at least one frame. Th
    * - Condition in the cycle
      - Update
    * - a round-robin frame of queue q is selected
-     - deficit[q] is reduced by the frame length, and q becomes the last served queue
-   * - backlogged eligible non-strict queues exist and none has a positive deficit
-     - every backlogged queue with a deficit of zero or less gets its quantum added
+     - deficit[q] is reduced by the frame length, and q becomes the last served queue of its stream
+   * - backlogged eligible non-strict queues of a stream exist and none of them has a positive deficit
+     - every backlogged queue of that stream with a deficit of zero or less gets its quantum added
    * - a non-strict queue is not backlogged
      - its deficit returns to zero
 
-The wire overhead is not charged to the deficit, so shares are in frame bytes. A non-strict queue with a quantum of zero is never served. A shaper bucket is charged with the frame length plus WIRE_OVERHEAD when a frame of its queue, or for the port bucket any frame of the port, is selected. The port bucket is charged one cycle later and can fall to two frame costs below zero.
+The wire overhead is not charged to the deficit, so shares are in frame bytes. A non-strict queue with a quantum of zero is never served. A shaper bucket is charged with the frame length plus WIRE_OVERHEAD when a frame of its queue, or for the port bucket any frame of the port on either stream, is selected. The port bucket is charged one cycle later and can fall to two frame costs below zero.
 
-A frame is started when its first cell is read. A port selects further lower-class frames only while the beats it still has to send are below its look-ahead threshold of 8 beats, and lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Selected frames of a paused priority are not counted in the beats still to send. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A waiting frame holds back only later frames of its own queue, so the other priorities of the port are selected and started as if it were not there. Among the selected frames that may start, a strict frame starts first, highest priority first, and the others start in round-robin order of their queues. A frame that has started is always sent whole.
+A frame is started when its first cell is read. Each stream selects further lower-class frames only while the beats it still has to send are below its own look-ahead threshold of 8 beats. In a cycle where both streams could select a round-robin frame, the express stream selects. Lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Selected frames of a paused priority are not counted in the beats still to send. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A waiting frame holds back only later frames of its own queue, so the other priorities of the port are selected and started on either stream as if it were not there. Each stream starts its own frames. Among the selected frames of the queues on a stream that may start, a strict frame starts first, highest priority first, and the others start in round-robin order of their queues. A frame that has started is always sent whole on its stream.
 
-On egress, beats are sent back to back within a frame while the MAC takes them. tkeep is all ones except on the last beat. tuser carries on the first beat the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535.
+On egress, the beats of a frame are sent back to back on its stream while the MAC takes them. tkeep is all ones except on the last beat. tuser carries on the first beat of every frame, on either stream, the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535. Every frame of either stream is counted in the residence-time histogram. TX_FRAMES and TX_BYTES count the frames of the express stream, and TXP_FRAMES and TXP_BYTES those of the preemptable stream.
+
+Transmit streams
+~~~~~~~~~~~~~~~~
+
+The PREEMPT register of each port gives the preemptable priorities of the port (MASK) and whether preemption is in use on its link (ACTIVE). Software sets ACTIVE from the result of the MAC's verification. The configured stream of a queue is the preemptable stream when ACTIVE of its port is set, the MASK bit of its priority is set and its QUEUE_CFG.STRICT is clear. Otherwise it is the express stream, so strict queues, which carry the lossless and control classes, always use the express stream. ACTIVE is clear after reset, and a port whose ACTIVE bit has stayed clear since the core reset never uses its preemptable stream and behaves exactly as a port without preemption.
+
+Each queue is on one stream at a time, its current stream, and every queue is on the express stream after a core reset. PREEMPT is a plain register and takes effect at once. A queue moves to its configured stream in a cycle in which none of its frames is selected on its current stream, or started there and not ended. A frame has ended once the MAC has taken its last beat. While the current stream of a queue differs from its configured stream the queue is not eligible, so its next frame is selected only after the move. The selected and unfinished frames of a queue are therefore all on one stream, and the frames of a queue reach the wire in queue order. A write that clears ACTIVE or a MASK bit lets the frames already selected on the preemptable stream be sent there.
+
+The two streams of a port are independent at egress. A stream whose sink is stalled never holds back the selection, the start or the cell reads of the other stream, so the MAC can hold the preemptable stream for any time without delaying an express frame. A disabled port finishes the frame in progress on each stream and then starts no new one on either.
 
 Residence time
 --------------
 
-Every lossless frame leaves within 40 cycles of its last beat in, plus the port time of the lossless frames ahead of it on its egress port and of one lower-class frame already started on that port when it was enqueued. The port time of a frame is its length plus 20 bytes of wire overhead at the port's line rate (7.8125 bytes per cycle for an RU port and 31.25 bytes per cycle for a DU port). The bound applies to frames of a lossless class in a strict queue (QUEUE_CFG.STRICT), which is how lossless classes are meant to be mapped, and assumes a non-blocking egress sink, no pause, and no remap hold on the frame's flow.
+Every lossless frame leaves within 40 cycles of its last beat in, plus the port time of the lossless frames ahead of it on its egress port and of one lower-class frame already started on either stream of that port when it was enqueued. The port time of a frame is its length plus 20 bytes of wire overhead at the port's line rate (7.8125 bytes per cycle for an RU port and 31.25 bytes per cycle for a DU port). A cycle in which the MAC holds the express tready low while an express beat is offered is MAC time, and it is added to the bound of every frame waiting on that express stream. The bound applies to frames of a lossless class in a strict queue (QUEUE_CFG.STRICT), which is how lossless classes are meant to be mapped, and assumes no pause and no remap hold on the frame's flow. It holds whatever the preemptable sink does.
+
+MAC merge sublayer
+------------------
+
+The MAC merge sublayer joins the two streams of a port on the link, and fragments, reassembles and verifies as IEEE 802.3br specifies. The block relies on the following behaviour of it.
+
+* It may hold the preemptable tready low at any time, in the middle of a frame too, for as long as it likes.
+* It may hold the express tready low while it finishes a fragment of a preemptable frame.
+* It never preempts a preemptable frame whose last beat it has taken. A frame on either stream has therefore ended on the wire once its last beat is taken.
+
+A MAC without a merge sublayer is connected to the express stream alone. The port's ACTIVE bit is then left clear, and its preemptable stream stays idle.
 
 Multicast
 ---------
@@ -418,13 +467,13 @@ Commit timing
      - end of the checks
      - EPOCH increments in the next cycle, and every frame whose first beat is accepted after that takes the new epoch, on every port. The staged partition is loaded for carving, the port enables and multicast groups take effect for frames of the new epoch, and the queue enables take effect at once. The holds of the commit become active. CROSS_TIME of every port reads 0xFFFF.
    * - crossing of a named port
-     - its ingress has no frame of the old epoch between first beat and its outcome, and its egress has been between frames at least once since the acceptance
+     - its ingress has no frame of the old epoch between first beat and its outcome, and its express stream has been between frames at least once since the acceptance (the preemptable stream counts as crossed at the acceptance)
      - CROSS_TIME of the port holds the core cycles since acceptance, saturating at 0xFFFE.
    * - completion
      - every frame of the old epoch on every port has reached its outcome, and the staging log has been copied into the old bank
      - Staging is open again.
    * - application
-     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty, the walker has taken every frame and copy flushed from them, and every hold with a disabled queue among its new queues has ended (see Enables and flushes)
+     - every named port has crossed, the completion has happened, and every disabled queue and queue of a disabled port is empty, the walker has taken every frame and copy flushed from them, no frame is open on either stream of a disabled port, and every hold with a disabled queue among its new queues has ended (see Enables and flushes)
      - APPLIED_EPOCH takes the commit's epoch and IRQ_STATUS.COMMIT_APPLIED is set. COMMIT_STATUS.BUSY clears once completion and application have both happened.
 
 Each named port crosses within 1,300 cycles of acceptance when the frames in progress arrive and leave at line rate. The return of cells after a flush runs at about one cell per cycle and is not part of the crossing.
@@ -436,9 +485,9 @@ A staged entry gives a remap hold, so that the order of its flow is kept on ever
 
 While a hold is active, frames of its flow (or of its port and PCP, for frames that miss the flow table and match no flow hold) whose epoch is the commit's or a later one wait on the hold instead of entering their queues. A flow hold also takes the frames of its flow that miss the flow table and are bound for its new destination, as after the removal of the flow's entry. A hold of a removal takes only the frames whose PCP is in its set. A multicast frame waits as its copies, one for each member port, which are fixed at its first cell as for every multicast frame, and its cells are returned when its last copy has been read or flushed.
 
-The outcome of a frame is its enqueue, its wait on a hold, or its drop, so a frame parked on a hold is no longer in flight. The drain point of a commit is the first cycle after its acceptance in which no frame of an older epoch is between its first beat and its outcome, on any port. The number of frames enqueued to each old queue up to the drain point becomes the hold's fence for that queue. A multicast copy counts as a frame of its queue, and frames that waited on a hold count when they are appended. Each queue counts the frames that have left it for good, which are those whose first cell has been read for sending, those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, has not left. A queue's frames leave it in the order they were enqueued, so an old queue reaches its fence when every frame that was in it at the drain point has left for good. When every old queue has reached its fence, the hold is released. Its waiting frames are then appended in their order of arrival to their queues in one step, the unicast frames to the new queue and the copies of each member port to the queue of the class on that port, and later frames go to their queues directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
+The outcome of a frame is its enqueue, its wait on a hold, or its drop, so a frame parked on a hold is no longer in flight. The drain point of a commit is the first cycle after its acceptance in which no frame of an older epoch is between its first beat and its outcome, on any port. The number of frames enqueued to each old queue up to the drain point becomes the hold's fence for that queue. A multicast copy counts as a frame of its queue, and frames that waited on a hold count when they are appended. Each queue counts the frames that have left it for good, which are those that have ended on the wire (the MAC has taken their last beat, on either stream), those returned unsent and those flushed. A frame that is only selected, such as one waiting behind a pause, or that is started and not ended has not left. A queue's frames leave it in the order they were enqueued, so an old queue reaches its fence when every frame that was in it at the drain point has left for good. When every old queue has reached its fence, the hold is released. Its waiting frames are then appended in their order of arrival to their queues in one step, the unicast frames to the new queue and the copies of each member port to the queue of the class on that port, and later frames go to their queues directly. Each hold keeps the fences of its own commit, so a later commit whose holds fence the same queue neither moves nor delays the end of an earlier hold. Other flows in the old and new queues are never held.
 
-The fences count the frames of every flow, so a hold stands as long as its old queues take to send what they held at the drain point. That time has no limit while an old queue is paused or its port's egress is not taken, and it reaches tens of thousands of cycles for a round-robin queue of an RU port that is sent more than its line rate. The hold is released at most 4 cycles after the later of the drain point and the cycle in which the last frame counted by its fences left for good. In each cycle after that in which no frame of its direction with cells in the buffer reaches its enqueue, wait or discard, the queue manager of the direction appends the waiting frames of one released hold, and that hold ends 2 cycles after its append. Until it ends, a hold refuses commits as listed under Commit checks. A commit is refused on account of a hold that stands from the write of COMMIT until CHECKING clears, and not on account of one that ended before the write. A hold that ends while CHECKING is set may refuse the commit or not.
+The fences count the frames of every flow, so a hold stands as long as its old queues take to send what they held at the drain point. That time has no limit while an old queue is paused or the stream that carries its frames is not taken, and it reaches tens of thousands of cycles for a round-robin queue of an RU port that is sent more than its line rate. The hold is released at most 4 cycles after the later of the drain point and the cycle in which the last frame counted by its fences left for good. In each cycle after that in which no frame of its direction with cells in the buffer reaches its enqueue, wait or discard, the queue manager of the direction appends the waiting frames of one released hold, and that hold ends 2 cycles after its append. Until it ends, a hold refuses commits as listed under Commit checks. A commit is refused on account of a hold that stands from the write of COMMIT until CHECKING clears, and not on account of one that ended before the write. A hold that ends while CHECKING is set may refuse the commit or not.
 
 Frames of a flow that miss the flow table wait on the hold of their PCP entry, and a new flow entry would take the later frames past them. A commit that stages a flow entry is therefore refused with HOLD_PENDING while a PCP entry of the same ingress port still has a hold from an earlier commit. In the same way, the frames of a removed flow entry wait on its hold for the PCP fallback, and a changed PCP entry would send the later frames to another destination past them. A commit that stages a PCP entry is therefore refused with HOLD_PENDING while a flow entry of the same ingress port still has a hold from an earlier commit, whatever the change that made that hold.
 
@@ -447,9 +496,9 @@ A hold compares frame epochs with its own in serial order on 16 bits, which hold
 Enables and flushes
 ~~~~~~~~~~~~~~~~~~~
 
-A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame on its wire and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. The walker takes each flushed frame and copy in turn. A flushed copy returns its copy budget when the walker takes it, and the walker then counts each of its cells through a port of the read counts of its own, so the reads of other ports never delay that count. A cell is returned when its last copy has been read or flushed, so a cell that a copy on another member port still holds stays stored, and counted in MC_CELLS, until that copy is sent or flushed. A cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain whose last copy is flushed are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port).
+A disabled port drops new ingress frames of the new epoch at their first cell, holds its XOFF outputs low from the acceptance, finishes the frame in progress on each of its streams and then starts no frame. Its queues are flushed, and so is every frame that still reaches them. A disabled queue is flushed in the same way. The walker takes each flushed frame and copy in turn. A flushed copy returns its copy budget when the walker takes it, and the walker then counts each of its cells through a port of the read counts of its own, so the reads of other ports never delay that count. A cell is returned when its last copy has been read or flushed, so a cell that a copy on another member port still holds stays stored, and counted in MC_CELLS, until that copy is sent or flushed. A cell whose last copy the walker counts is returned within 8 cycles. The cells of a drain whose last copy is flushed are returned within 2 cycles per cell walked plus 100 cycles after the flush, to which are added the cycles in which the walker waits for a descriptor read behind the head refill of another queue (at most one per frame selected on another port).
 
-The application of a commit that disables a port or queue waits until the flushed queues are empty and the walker has taken every flushed frame and copy, counted every cell of them and returned the cells that no other copy holds. It also waits until every hold that stands with a disabled queue among its new queues has ended, because the frames and copies parked on such a hold reach their queue only when it is appended, and are flushed then. A hold whose old queue is paused on another port can therefore delay the application for as long as it stands. The new queues of a multicast hold also include the queue of its class on each port that a later commit adds to its group, because the copies of later frames for that port wait on the hold too. The application does not wait for cells that copies on other ports still hold. For example, 16 frames of 10 cells each have copies queued on RU ports 0 and 1, port 1 is paused, and port 0 is drained. The commit is applied once the 16 copies of port 0 are flushed and their 160 cells counted, and the 160 cells stay stored until port 1 sends its copies or is drained in turn. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero. With no other traffic, and no copy of the flushed frames left on another port, FREE_CELLS reads 16,384.
+The application of a commit that disables a port or queue waits until the flushed queues are empty and the walker has taken every flushed frame and copy, counted every cell of them and returned the cells that no other copy holds. For a disabled port it also waits, alongside that return, until no frame is open on either of its streams, which is when every cell of every frame started on the port has been read. It also waits until every hold that stands with a disabled queue among its new queues has ended, because the frames and copies parked on such a hold reach their queue only when it is appended, and are flushed then. A hold whose old queue is paused on another port can therefore delay the application for as long as it stands. The new queues of a multicast hold also include the queue of its class on each port that a later commit adds to its group, because the copies of later frames for that port wait on the hold too. The application does not wait for cells that copies on other ports still hold. For example, 16 frames of 10 cells each have copies queued on RU ports 0 and 1, port 1 is paused, and port 0 is drained. The commit is applied once the 16 copies of port 0 are flushed and their 160 cells counted, and the 160 cells stay stored until port 1 sends its copies or is drained in turn. After the wait on such a commit, QUEUE_DEPTH and QUEUE_FRAMES of the flushed queues read zero and COPY_USED of a disabled RU port reads zero. With no other traffic, and no copy of the flushed frames left on another port, FREE_CELLS reads 16,384.
 
 Partition changes
 ~~~~~~~~~~~~~~~~~
@@ -489,6 +538,10 @@ Where two requests can meet on one address or resource, the outcome is as follow
      - The cell admitted in the commit's acceptance cycle is judged against the old partition, and later cells against the new targets and carves.
    * - A pause change in the middle of a frame
      - The frame on the wire is finished. A frame of that priority that is selected but not started waits while it is paused, and selected frames of the other priorities start past it.
+   * - A PREEMPT write while a queue has frames selected, or started and not ended
+     - Those frames are sent on the stream they were selected for. The queue moves to its new configured stream after the last of them has ended or been returned, and has no frame selected until then.
+   * - Frames of both streams of a port whose first beats are taken in one cycle
+     - Both frames are counted, each in the counters of its stream, and both are taken by the histogram.
    * - XOFF changing in the middle of an ingress frame
      - The frame continues to be received, and its cells are charged to the port-priority's headroom when its other budgets are full.
    * - An interrupt event in the cycle its status bit is cleared

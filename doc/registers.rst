@@ -15,7 +15,7 @@ Access rules
 * Counters are 64 bits wide and wrap. A read of the low word takes the whole counter in one core cycle, returns its low word and latches its high word. A read of the high word of any counter returns the latch, which is zero after a core reset. The latch is shared by all counters, so the low and high reads of one counter must be back to back.
 * A counter or histogram bin read in the core cycle of an event returns the value before that event, and the next read includes it. A value is never a mix of the two.
 * Registers marked *staged* hold a shadow value that takes effect only through a commit (see Reconfiguration). Reading them returns the shadow value.
-* With MCAST_EN, SHAPER_EN or HIST_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH and the histogram bins.
+* With MCAST_EN, SHAPER_EN, HIST_EN or PREEMPT_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH, the histogram bins and the preemption registers.
 
 Global registers
 ----------------
@@ -352,12 +352,42 @@ Port p (0 to 9) has a block of 64 bytes at 0x1000 + 0x40 p.
      - TX_FRAMES
      - RO
      - 0
-     - Counter: frames sent.
+     - Counter: frames sent on the express stream.
    * - 0x38
      - TX_BYTES
      - RO
      - 0
-     - Counter: bytes sent.
+     - Counter: bytes sent on the express stream.
+
+Preemption registers
+--------------------
+
+Port p (0 to 9) has a block of 32 bytes at 0x1800 + 0x20 p. PREEMPT is a plain register and takes effect at once, and a queue changes stream as described under Transmit streams in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - PREEMPT
+     - RW
+     - 0
+     - [7:0] MASK, bit c set makes priority c preemptable. [8] ACTIVE, preemption is in use on the port's link.
+   * - 0x08
+     - TXP_FRAMES
+     - RO
+     - 0
+     - Counter: frames sent on the preemptable stream.
+   * - 0x10
+     - TXP_BYTES
+     - RO
+     - 0
+     - Counter: bytes sent on the preemptable stream.
 
 Queue registers
 ---------------
@@ -472,7 +502,7 @@ Ingress port-priority i = 8 p + c (port p, class c) has a block of 16 bytes at 0
 Residence-time histogram
 ------------------------
 
-Class c (0 to 7) has 16 bins at 0x5000 + 0x40 c + 4 b, read-write and zero after reset. Bin b counts the frames of the class whose residence time r satisfies b w <= r < (b + 1) w, with w = HIST_BIN_WIDTH, and bin 15 also counts every longer time. The residence time is the one reported at the first beat of the frame on egress. Bins are 32-bit, saturate at the maximum and are cleared by a write of any value. A frame sent in the cycle of the clear counts after it.
+Class c (0 to 7) has 16 bins at 0x5000 + 0x40 c + 4 b, read-write and zero after reset. Bin b counts the frames of the class whose residence time r satisfies b w <= r < (b + 1) w, with w = HIST_BIN_WIDTH, and bin 15 also counts every longer time. The residence time is the one reported at the first beat of the frame on egress, and frames of both streams are counted. Bins are 32-bit, saturate at the maximum and are cleared by a write of any value. A frame sent in the cycle of the clear counts after it.
 
 Error codes
 -----------

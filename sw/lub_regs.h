@@ -200,6 +200,17 @@
 #define LUB_SHAPER_BURST_MASK 0x000FFFFFu
 #define LUB_PORT_XOFF_MASK 0x000000FFu
 
+/* preemption registers */
+#define LUB_PREEMPT_BASE(p) (0x1800u + 0x20u * (p))
+#define LUB_PREEMPT(p) (LUB_PREEMPT_BASE(p) + 0x00u)
+#define LUB_PORT_TXP_FRAMES(p) (LUB_PREEMPT_BASE(p) + 0x08u)
+#define LUB_PORT_TXP_BYTES(p) (LUB_PREEMPT_BASE(p) + 0x10u)
+
+#define LUB_PREEMPT_MASK_SHIFT 0u
+#define LUB_PREEMPT_MASK_MASK 0x000000FFu
+#define LUB_PREEMPT_ACTIVE_SHIFT 8u
+#define LUB_PREEMPT_ACTIVE_MASK 0x00000100u
+
 /* queue registers */
 #define LUB_QUEUE_BASE(q) (0x2000u + 0x40u * (q))
 #define LUB_QUEUE_CFG(q) (LUB_QUEUE_BASE(q) + 0x00u)
