@@ -3,105 +3,106 @@
 module lub_csr
   import lub_pkg::*;
 #(
-    parameter bit MCAST_EN  = 1'b1,
-    parameter bit SHAPER_EN = 1'b1,
-    parameter bit HIST_EN   = 1'b1
+    parameter bit MCAST_EN   = 1'b1,
+    parameter bit SHAPER_EN  = 1'b1,
+    parameter bit HIST_EN    = 1'b1,
+    parameter bit PREEMPT_EN = 1'b1
 ) (
     // register domain
-    input  logic                                                pclk_i,
-    input  logic                                                presetn_i,
-    input  logic                                                psel_i,
-    input  logic                                                penable_i,
-    input  logic                                                pwrite_i,
-    input  logic            [  APB_ADDR_W-1:0]                  paddr_i,
-    input  logic            [  APB_DATA_W-1:0]                  pwdata_i,
-    input  logic            [APB_DATA_W/8-1:0]                  pstrb_i,
+    input logic pclk_i,
+    input logic presetn_i,
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [APB_ADDR_W-1:0] paddr_i,
+    input logic [APB_DATA_W-1:0] pwdata_i,
+    input logic [APB_DATA_W/8-1:0] pstrb_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // protection attributes are not checked
-    input  logic            [             2:0]                  pprot_i,
+    input logic [2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                pready_o,
-    output logic            [  APB_DATA_W-1:0]                  prdata_o,
-    output logic                                                pslverr_o,
+    output logic pready_o,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic pslverr_o,
     // core domain
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic            [             2:0]                  unit_init_done_i,
-    output logic                                                init_done_o,
-    output logic            [        TS_W-1:0]                  now_o,
-    output logic                                                irq_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [2:0] unit_init_done_i,
+    output logic init_done_o,
+    output logic [TS_W-1:0] now_o,
+    output logic irq_o,
     // configuration
-    output logic            [            15:0]                  flow_ethertype_o,
-    output logic            [   NUM_PRIOS-1:0]                  lossless_o,
-    output lub_port_cfg_t   [   NUM_PORTS-1:0]                  port_cfg_o,
-    output lub_queue_cfg_t  [  NUM_QUEUES-1:0]                  queue_cfg_o,
-    output lub_pp_cfg_t     [      NUM_PP-1:0]                  pp_cfg_o,
-    output lub_partition_t                                      part_shadow_o,
-    output logic            [   NUM_PORTS-1:0]                  port_enable_shadow_o,
-    output logic            [  NUM_QUEUES-1:0]                  queue_enable_shadow_o,
-    output lub_mc_groups_t                                      mc_groups_shadow_o,
-    output lub_copy_cfg_t   [      NUM_RU-1:0]                  copy_cfg_o,
+    output logic [15:0] flow_ethertype_o,
+    output logic [NUM_PRIOS-1:0] lossless_o,
+    output lub_port_cfg_t [NUM_PORTS-1:0] port_cfg_o,
+    output lub_queue_cfg_t [NUM_QUEUES-1:0] queue_cfg_o,
+    output lub_pp_cfg_t [NUM_PP-1:0] pp_cfg_o,
+    output lub_partition_t part_shadow_o,
+    output logic [NUM_PORTS-1:0] port_enable_shadow_o,
+    output logic [NUM_QUEUES-1:0] queue_enable_shadow_o,
+    output lub_mc_groups_t mc_groups_shadow_o,
+    output lub_copy_cfg_t [NUM_RU-1:0] copy_cfg_o,
     // staging
-    output logic                                                stage_valid_o,
-    output lub_stage_req_t                                      stage_req_o,
-    input  logic                                                stage_busy_i,
-    input  logic                                                stage_done_i,
-    input  lub_stage_err_e                                      stage_err_i,
-    input  logic            [   STAGE_LOG_W:0]                  log_count_i,
+    output logic stage_valid_o,
+    output lub_stage_req_t stage_req_o,
+    input logic stage_busy_i,
+    input logic stage_done_i,
+    input lub_stage_err_e stage_err_i,
+    input logic [STAGE_LOG_W:0] log_count_i,
     // commit
-    output logic                                                commit_valid_o,
-    output lub_commit_req_t                                     commit_req_o,
-    input  logic                                                commit_checking_i,
-    input  logic                                                commit_busy_i,
-    input  lub_commit_err_e                                     commit_err_i,
-    input  lub_over_e                                           commit_over_i,
-    input  logic            [             6:0]                  commit_over_idx_i,
-    input  lub_epoch_t                                          epoch_i,
-    input  lub_epoch_t                                          commit_epoch_i,
-    input  lub_epoch_t                                          applied_epoch_i,
-    input  logic                                                commit_error_event_i,
-    input  logic                                                applied_event_i,
-    input  logic            [   NUM_PORTS-1:0][           15:0] cross_time_i,
+    output logic commit_valid_o,
+    output lub_commit_req_t commit_req_o,
+    input logic commit_checking_i,
+    input logic commit_busy_i,
+    input lub_commit_err_e commit_err_i,
+    input lub_over_e commit_over_i,
+    input logic [6:0] commit_over_idx_i,
+    input lub_epoch_t epoch_i,
+    input lub_epoch_t commit_epoch_i,
+    input lub_epoch_t applied_epoch_i,
+    input logic commit_error_event_i,
+    input logic applied_event_i,
+    input logic [NUM_PORTS-1:0][15:0] cross_time_i,
     // status
-    input  lub_cnt_t                                            free_cells_i,
-    input  lub_cnt_t                                            charged_cells_i,
-    input  lub_cnt_t        [  NUM_QUEUES-1:0]                  queue_cells_i,
-    input  logic            [  NUM_QUEUES-1:0][           15:0] queue_frames_i,
-    input  lub_cnt_t        [   NUM_POOLS-1:0]                  pool_used_i,
-    input  lub_cnt_t                                            headroom_used_i,
-    input  lub_cnt_t        [      NUM_PP-1:0]                  pp_cells_i,
-    input  lub_cnt_t        [      NUM_PP-1:0]                  pp_headroom_i,
-    input  logic                                                part_pending_i,
-    input  logic            [  NUM_QUEUES-1:0]                  queue_min_pending_i,
-    input  logic            [ NUM_RGROUPS-1:0]                  resv_pending_i,
-    input  logic            [   NUM_PORTS-1:0][  NUM_PRIOS-1:0] xoff_i,
-    input  lub_cnt_t                                            mc_cells_i,
-    input  lub_copies_t                                         copy_status_i,
+    input lub_cnt_t free_cells_i,
+    input lub_cnt_t charged_cells_i,
+    input lub_cnt_t [NUM_QUEUES-1:0] queue_cells_i,
+    input logic [NUM_QUEUES-1:0][15:0] queue_frames_i,
+    input lub_cnt_t [NUM_POOLS-1:0] pool_used_i,
+    input lub_cnt_t headroom_used_i,
+    input lub_cnt_t [NUM_PP-1:0] pp_cells_i,
+    input lub_cnt_t [NUM_PP-1:0] pp_headroom_i,
+    input logic part_pending_i,
+    input logic [NUM_QUEUES-1:0] queue_min_pending_i,
+    input logic [NUM_RGROUPS-1:0] resv_pending_i,
+    input logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] xoff_i,
+    input lub_cnt_t mc_cells_i,
+    input lub_copies_t copy_status_i,
     // counter events
-    input  logic            [   NUM_PORTS-1:0]                  rx_eof_i,
-    input  lub_rx_status_e  [   NUM_PORTS-1:0]                  rx_status_i,
-    input  logic            [   NUM_PORTS-1:0][FRAME_LEN_W-1:0] rx_len_i,
-    input  logic            [    NUM_DIRS-1:0]                  done_valid_i,
-    input  lub_port_t       [    NUM_DIRS-1:0]                  done_port_i,
-    input  lub_queue_t      [    NUM_DIRS-1:0]                  done_queue_i,
-    input  logic            [    NUM_DIRS-1:0]                  done_queue_valid_i,
-    input  logic            [    NUM_DIRS-1:0]                  done_drop_i,
+    input logic [NUM_PORTS-1:0] rx_eof_i,
+    input lub_rx_status_e [NUM_PORTS-1:0] rx_status_i,
+    input logic [NUM_PORTS-1:0][FRAME_LEN_W-1:0] rx_len_i,
+    input logic [NUM_DIRS-1:0] done_valid_i,
+    input lub_port_t [NUM_DIRS-1:0] done_port_i,
+    input lub_queue_t [NUM_DIRS-1:0] done_queue_i,
+    input logic [NUM_DIRS-1:0] done_queue_valid_i,
+    input logic [NUM_DIRS-1:0] done_drop_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // lossless drops are counted from the admission pulse
-    input  logic            [    NUM_DIRS-1:0]                  done_lossless_i,
+    input logic [NUM_DIRS-1:0] done_lossless_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            [    NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len_i,
-    input  logic                                                lossless_drop_i,
-    input  logic            [   NUM_PORTS-1:0]                  txf_valid_i,
-    input  logic            [   NUM_PORTS-1:0][FRAME_LEN_W-1:0] txf_len_i,
+    input logic [NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len_i,
+    input logic lossless_drop_i,
+    input logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] txf_valid_i,
+    input logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][FRAME_LEN_W-1:0] txf_len_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // dequeues are counted from the queue manager's frame counts
-    input  logic            [   NUM_PORTS-1:0][     PRIO_W-1:0] txf_prio_i,
+    input logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][PRIO_W-1:0] txf_prio_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            [   NUM_PORTS-1:0][     PRIO_W-1:0] txf_cls_i,
-    input  logic            [   NUM_PORTS-1:0][ RES_TIME_W-1:0] txf_res_time_i,
-    input  logic            [  NUM_QUEUES-1:0][           15:0] enq_frames_i,
-    input  logic            [  NUM_QUEUES-1:0][           15:0] deq_frames_i
+    input logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][PRIO_W-1:0] txf_cls_i,
+    input logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][RES_TIME_W-1:0] txf_res_time_i,
+    input logic [NUM_QUEUES-1:0][15:0] enq_frames_i,
+    input logic [NUM_QUEUES-1:0][15:0] deq_frames_i
 );
 
   import lub_csr_pkg::*;
@@ -200,9 +201,10 @@ module lub_csr
   );
 
   lub_csr_regs #(
-      .MCAST_EN (MCAST_EN),
-      .SHAPER_EN(SHAPER_EN),
-      .HIST_EN  (HIST_EN)
+      .MCAST_EN  (MCAST_EN),
+      .SHAPER_EN (SHAPER_EN),
+      .HIST_EN   (HIST_EN),
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -272,8 +274,9 @@ module lub_csr
   );
 
   lub_csr_cfg #(
-      .MCAST_EN (MCAST_EN),
-      .SHAPER_EN(SHAPER_EN)
+      .MCAST_EN  (MCAST_EN),
+      .SHAPER_EN (SHAPER_EN),
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_cfg (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -294,7 +297,9 @@ module lub_csr
   );
 
   // counters
-  lub_csr_counters u_counters (
+  lub_csr_counters #(
+      .PREEMPT_EN(PREEMPT_EN)
+  ) u_counters (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .init_done_o       (counters_init_done),
@@ -319,7 +324,9 @@ module lub_csr
   );
 
   if (HIST_EN) begin : g_hist
-    lub_csr_hist u_hist (
+    lub_csr_hist #(
+        .PREEMPT_EN(PREEMPT_EN)
+    ) u_hist (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .init_done_o   (hist_init_done),

@@ -4,8 +4,9 @@ module lub_csr_cfg
   import lub_pkg::*;
   import lub_csr_pkg::*;
 #(
-    parameter bit MCAST_EN  = 1'b1,
-    parameter bit SHAPER_EN = 1'b1
+    parameter bit MCAST_EN   = 1'b1,
+    parameter bit SHAPER_EN  = 1'b1,
+    parameter bit PREEMPT_EN = 1'b1
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -128,6 +129,7 @@ module lub_csr_cfg
       old_word = port_cfg_word(sel_port.flow_offset, sel_port.default_prio, sel_port.wire_overhead);
       REG_PORT_SHAPER_RATE: old_word = 32'(sel_port.shaper_rate);
       REG_PORT_SHAPER_BURST: old_word = 32'(sel_port.shaper_burst);
+      REG_PREEMPT: old_word = {23'h0, sel_port.preempt_active, sel_port.preempt_mask};
       REG_QUEUE_CFG: old_word = {24'h0, sel_queue.alpha, 3'b000, sel_queue.strict};
       REG_QUEUE_QUANTUM: old_word = 32'(sel_queue.quantum);
       REG_QUEUE_SHAPER_RATE: old_word = 32'(sel_queue.shaper_rate);
@@ -184,6 +186,12 @@ module lub_csr_cfg
         REG_PORT_SHAPER_BURST: begin
           if (SHAPER_EN) begin
             port_cfg_q[port].shaper_burst <= new_word[BURST_W-1:0];
+          end
+        end
+        REG_PREEMPT: begin
+          if (PREEMPT_EN) begin
+            port_cfg_q[port].preempt_mask   <= new_word[NUM_PRIOS-1:0];
+            port_cfg_q[port].preempt_active <= new_word[NUM_PRIOS];
           end
         end
         REG_QUEUE_CFG: begin
@@ -270,7 +278,7 @@ module lub_csr_cfg
 
   `LUB_ASSERT(
       PortIndexInRange,
-      wr_valid_i && reg_id_i inside {REG_PORT_CFG, REG_PORT_SHAPER_RATE, REG_PORT_SHAPER_BURST} |-> 32'(port) < NUM_PORTS)
+      wr_valid_i && reg_id_i inside {REG_PORT_CFG, REG_PORT_SHAPER_RATE, REG_PORT_SHAPER_BURST, REG_PREEMPT} |-> 32'(port) < NUM_PORTS)
   `LUB_ASSERT(
       QueueIndexInRange,
       wr_valid_i && reg_id_i inside {REG_QUEUE_CFG, REG_QUEUE_QUANTUM, REG_QUEUE_SHAPER_RATE, REG_QUEUE_SHAPER_BURST, REG_QUEUE_MIN} |-> 32'(queue) < NUM_QUEUES)

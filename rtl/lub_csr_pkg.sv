@@ -19,6 +19,7 @@ package lub_csr_pkg;
 
   // register block bases
   localparam logic [15:0] PORT_BASE = 16'h1000;
+  localparam logic [15:0] PREEMPT_BASE = 16'h1800;
   localparam logic [15:0] QUEUE_BASE = 16'h2000;
   localparam logic [15:0] PP_BASE = 16'h4000;
   localparam logic [15:0] HIST_BASE = 16'h5000;
@@ -62,6 +63,7 @@ package lub_csr_pkg;
     REG_PORT_SHAPER_RATE,
     REG_PORT_SHAPER_BURST,
     REG_PORT_XOFF,
+    REG_PREEMPT,
     REG_QUEUE_CFG,
     REG_QUEUE_QUANTUM,
     REG_QUEUE_SHAPER_RATE,
@@ -92,8 +94,11 @@ package lub_csr_pkg;
     BANK_QUEUE_DROPS  = 3'd2,
     BANK_QUEUE_BYTES  = 3'd3,
     BANK_QUEUE_FRAMES = 3'd4,
-    BANK_HIST         = 3'd5
+    BANK_HIST         = 3'd5,
+    BANK_PREEMPT      = 3'd6
   } csr_bank_e;
+
+  localparam int unsigned COUNT_BANKS = 7;
 
   typedef enum logic [1:0] {
     ACCESS_RO  = 2'd0,
@@ -102,11 +107,12 @@ package lub_csr_pkg;
     ACCESS_W1C = 2'd3
   } csr_access_e;
 
-  typedef enum logic [1:0] {
-    FEATURE_NONE   = 2'd0,
-    FEATURE_MCAST  = 2'd1,
-    FEATURE_SHAPER = 2'd2,
-    FEATURE_HIST   = 2'd3
+  typedef enum logic [2:0] {
+    FEATURE_NONE    = 3'd0,
+    FEATURE_MCAST   = 3'd1,
+    FEATURE_SHAPER  = 3'd2,
+    FEATURE_HIST    = 3'd3,
+    FEATURE_PREEMPT = 3'd4
   } csr_feature_e;
 
   typedef struct packed {
@@ -235,6 +241,18 @@ package lub_csr_pkg;
     endcase
   endfunction
 
+  // preemptable stream counters, frames at 2 p and bytes at 2 p + 1
+  function automatic csr_target_t decode_preempt(logic [PORT_W-1:0] port, logic [2:0] word);
+    logic [ENTRY_W-1:0] frames;
+    frames = ENTRY_W'({port, 1'b0});
+    unique case (word)
+      3'd0: return target(REG_PREEMPT, INDEX_W'(port));
+      3'd2, 3'd3: return counter(BANK_PREEMPT, frames, word[0]);
+      3'd4, 3'd5: return counter(BANK_PREEMPT, frames + ENTRY_W'(1), word[0]);
+      default: return target(REG_NONE, '0);
+    endcase
+  endfunction
+
   function automatic csr_target_t decode_queue(lub_queue_t queue, logic [3:0] word);
     unique case (word)
       4'd0: return target(REG_QUEUE_CFG, queue);
@@ -264,9 +282,11 @@ package lub_csr_pkg;
 
   function automatic csr_target_t decode(logic [APB_ADDR_W-1:0] addr);
     logic [APB_ADDR_W-1:0] port_offset;
+    logic [APB_ADDR_W-1:0] preempt_offset;
     logic [APB_ADDR_W-1:0] queue_offset;
     logic [APB_ADDR_W-1:0] pp_offset;
     port_offset = addr - PORT_BASE;
+    preempt_offset = addr - PREEMPT_BASE;
     queue_offset = addr - QUEUE_BASE;
     pp_offset = addr - PP_BASE;
     if (addr[1:0] != 2'b00) begin
@@ -283,6 +303,8 @@ package lub_csr_pkg;
       return decode_copies(addr[7:2]);
     end else if (addr >= PORT_BASE && port_offset < APB_ADDR_W'(64 * NUM_PORTS)) begin
       return decode_port(PORT_W'(port_offset[APB_ADDR_W-1:6]), addr[5:2]);
+    end else if (addr >= PREEMPT_BASE && preempt_offset < APB_ADDR_W'(32 * NUM_PORTS)) begin
+      return decode_preempt(PORT_W'(preempt_offset[APB_ADDR_W-1:5]), addr[4:2]);
     end else if (addr >= QUEUE_BASE && queue_offset < APB_ADDR_W'(64 * NUM_QUEUES)) begin
       return decode_queue(QUEUE_W'(queue_offset[APB_ADDR_W-1:6]), addr[5:2]);
     end else if (addr >= PP_BASE && pp_offset < APB_ADDR_W'(16 * NUM_PP)) begin
@@ -299,7 +321,7 @@ package lub_csr_pkg;
       REG_STAGE_CMD, REG_COMMIT: return ACCESS_WO;
       REG_IRQ_ENABLE, REG_FLOW_ETHERTYPE, REG_LOSSLESS_CLASSES, REG_HIST_BIN_WIDTH, REG_STAGE_KEY,
       REG_STAGE_DEST, REG_PORT_ENABLE, REG_QUEUE_ENABLE, REG_POOL_SIZE, REG_HEADROOM_REGION,
-      REG_RESV, REG_POOL_WATERMARK, REG_MC_GROUP, REG_PORT_CFG, REG_PORT_SHAPER_RATE,
+      REG_RESV, REG_POOL_WATERMARK, REG_MC_GROUP, REG_PORT_CFG, REG_PORT_SHAPER_RATE, REG_PREEMPT,
       REG_PORT_SHAPER_BURST, REG_QUEUE_CFG, REG_QUEUE_QUANTUM, REG_QUEUE_SHAPER_RATE,
       REG_QUEUE_SHAPER_BURST, REG_QUEUE_MIN, REG_QUEUE_WATERMARK, REG_PP_HEADROOM, REG_PP_THRESH,
       REG_COPY_RESV, REG_COPY_HEADROOM, REG_COPY_LOSSY, REG_COPY_DROPS, REG_HIST_BIN:
@@ -313,7 +335,10 @@ package lub_csr_pkg;
                           REG_RESV, REG_MC_GROUP, REG_QUEUE_MIN, REG_PP_HEADROOM};
   endfunction
 
-  function automatic csr_feature_e feature(csr_reg_e reg_id);
+  function automatic csr_feature_e feature(csr_reg_e reg_id, csr_bank_e bank);
+    if (reg_id == REG_COUNTER && bank == BANK_PREEMPT) begin
+      return FEATURE_PREEMPT;
+    end
     unique case (reg_id)
       REG_MC_GROUP, REG_MC_CELLS, REG_COPY_RESV, REG_COPY_HEADROOM, REG_COPY_LOSSY, REG_COPY_USED,
       REG_COPY_LOSSY_USED, REG_COPY_DROPS, REG_PP_COPIES:
@@ -321,6 +346,7 @@ package lub_csr_pkg;
       REG_PORT_SHAPER_RATE, REG_PORT_SHAPER_BURST, REG_QUEUE_SHAPER_RATE, REG_QUEUE_SHAPER_BURST:
       return FEATURE_SHAPER;
       REG_HIST_BIN_WIDTH, REG_HIST_BIN: return FEATURE_HIST;
+      REG_PREEMPT: return FEATURE_PREEMPT;
       default: return FEATURE_NONE;
     endcase
   endfunction

@@ -4,9 +4,10 @@ module lub_csr_regs
   import lub_pkg::*;
   import lub_csr_pkg::*;
 #(
-    parameter bit MCAST_EN  = 1'b1,
-    parameter bit SHAPER_EN = 1'b1,
-    parameter bit HIST_EN   = 1'b1
+    parameter bit MCAST_EN   = 1'b1,
+    parameter bit SHAPER_EN  = 1'b1,
+    parameter bit HIST_EN    = 1'b1,
+    parameter bit PREEMPT_EN = 1'b1
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -143,11 +144,12 @@ module lub_csr_regs
 
   always_comb begin
     unique case (feature(
-        target_q.reg_id
+        target_q.reg_id, target_q.bank
     ))
       FEATURE_MCAST: feature_off = !MCAST_EN;
       FEATURE_SHAPER: feature_off = !SHAPER_EN;
       FEATURE_HIST: feature_off = !HIST_EN;
+      FEATURE_PREEMPT: feature_off = !PREEMPT_EN;
       default: feature_off = 1'b0;
     endcase
   end
@@ -160,7 +162,7 @@ module lub_csr_regs
       || (write_stage_cmd && stage_busy);
   assign do_write = (state_q == ACC_CHECK) && write_q && !refused && !feature_off;
   assign is_local = !(target_q.reg_id inside {REG_PORT_CFG, REG_PORT_SHAPER_RATE,
-                                              REG_PORT_SHAPER_BURST, REG_QUEUE_CFG,
+                                              REG_PORT_SHAPER_BURST, REG_PREEMPT, REG_QUEUE_CFG,
                                               REG_QUEUE_QUANTUM, REG_QUEUE_SHAPER_RATE,
                                               REG_QUEUE_SHAPER_BURST, REG_QUEUE_MIN,
                                               REG_PP_HEADROOM, REG_PP_THRESH, REG_POOL_SIZE,

@@ -1,6 +1,8 @@
 `timescale 1ns / 1ps
 
-module tb_csr;
+module tb_csr #(
+    parameter bit PREEMPT_EN = 1'b1
+);
 
   import lub_pkg::*;
   import tb_csr_pkg::*;
@@ -33,6 +35,7 @@ module tb_csr;
   localparam bit [15:0] RESV = 16'h0240;
   localparam bit [15:0] POOL_WATERMARK = 16'h02C0;
   localparam bit [15:0] PORT_BLOCK = 16'h1000;
+  localparam bit [15:0] PREEMPT_BLOCK = 16'h1800;
   localparam bit [15:0] QUEUE_BLOCK = 16'h2000;
   localparam bit [15:0] PP_BLOCK = 16'h4000;
   localparam bit [15:0] HIST_BLOCK = 16'h5000;
@@ -129,10 +132,10 @@ module tb_csr;
   lub_queue_t [NUM_DIRS-1:0] done_queue;
   logic [NUM_DIRS-1:0] done_drop;
   logic [NUM_DIRS-1:0][FRAME_LEN_W-1:0] done_len;
-  logic [NUM_PORTS-1:0] txf_valid;
-  logic [NUM_PORTS-1:0][FRAME_LEN_W-1:0] txf_len;
-  logic [NUM_PORTS-1:0][PRIO_W-1:0] txf_cls;
-  logic [NUM_PORTS-1:0][RES_TIME_W-1:0] txf_res_time;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] txf_valid;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][FRAME_LEN_W-1:0] txf_len;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][PRIO_W-1:0] txf_cls;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][RES_TIME_W-1:0] txf_res_time;
   logic [NUM_QUEUES-1:0][15:0] enq_frames;
   logic [NUM_QUEUES-1:0][15:0] deq_frames;
   logic [NUM_PORTS-1:0] sof;
@@ -156,7 +159,9 @@ module tb_csr;
       .rst_no(core_rst_n)
   );
 
-  lub_csr dut (
+  lub_csr #(
+      .PREEMPT_EN(PREEMPT_EN)
+  ) dut (
       .pclk_i               (pclk),
       .presetn_i            (apb.presetn),
       .psel_i               (apb.psel),
@@ -499,7 +504,8 @@ module tb_csr;
     CMD_SOF,
     CMD_DONE,
     CMD_ENQ,
-    CMD_DEQ
+    CMD_DEQ,
+    CMD_TXF
   } tb_cmd_e;
 
   bit traffic_on;
@@ -521,6 +527,8 @@ module tb_csr;
   longint unsigned m_rx_drops[NUM_PORTS];
   longint unsigned m_tx_frames[NUM_PORTS];
   longint unsigned m_tx_bytes[NUM_PORTS];
+  longint unsigned m_txp_frames[NUM_PORTS];
+  longint unsigned m_txp_bytes[NUM_PORTS];
   longint unsigned m_enq[NUM_QUEUES];
   longint unsigned m_deq[NUM_QUEUES];
   longint unsigned m_drops[NUM_QUEUES];
@@ -529,12 +537,14 @@ module tb_csr;
 
   function automatic void model_clear();
     foreach (m_rx_frames[p]) begin
-      m_rx_frames[p] = 0;
-      m_rx_bytes[p]  = 0;
-      m_rx_errors[p] = 0;
-      m_rx_drops[p]  = 0;
-      m_tx_frames[p] = 0;
-      m_tx_bytes[p]  = 0;
+      m_rx_frames[p]  = 0;
+      m_rx_bytes[p]   = 0;
+      m_rx_errors[p]  = 0;
+      m_rx_drops[p]   = 0;
+      m_tx_frames[p]  = 0;
+      m_tx_bytes[p]   = 0;
+      m_txp_frames[p] = 0;
+      m_txp_bytes[p]  = 0;
     end
     foreach (m_enq[q]) begin
       m_enq[q] = 0;
@@ -543,6 +553,22 @@ module tb_csr;
       m_enq_bytes[q] = 0;
     end
     foreach (m_hist[e]) m_hist[e] = 0;
+  endfunction
+
+  // a frame sent on a stream, which a build without preemption does not see on the other
+  function automatic void model_txf(int port, int stream, int len, int cls, int res, int width);
+    int bin;
+    if (stream == int'(STREAM_PREEMPT) && !PREEMPT_EN) return;
+    if (stream == int'(STREAM_PREEMPT)) begin
+      m_txp_frames[port]++;
+      m_txp_bytes[port] += longint'(len);
+    end else begin
+      m_tx_frames[port]++;
+      m_tx_bytes[port] += longint'(len);
+    end
+    bin = res / width;
+    if (bin > 15) bin = 15;
+    m_hist[cls*HIST_BINS+bin]++;
   endfunction
 
   function automatic void model_done(int port, int queue, bit drop, int len);
@@ -593,7 +619,7 @@ module tb_csr;
       end else begin
         logic [NUM_PORTS-1:0] eof_next;
         logic [NUM_DIRS-1:0] done_next;
-        logic [NUM_PORTS-1:0] txf_next;
+        logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] txf_next;
         logic [NUM_PORTS-1:0] sof_next;
         logic [NUM_QUEUES-1:0][15:0] enq_next;
         logic [NUM_QUEUES-1:0][15:0] deq_next;
@@ -631,6 +657,18 @@ module tb_csr;
               m_deq[cmd_a] += longint'(16'(16'(cmd_b) - deq_next[cmd_a]));
               deq_next[cmd_a] = 16'(cmd_b);
             end
+            CMD_TXF: begin
+              // every stream of every port in one cycle, all in one bin
+              txf_next = '1;
+              for (int p = 0; p < NUM_PORTS; p++) begin
+                for (int st = 0; st < NUM_STREAMS; st++) begin
+                  txf_len[p][st] <= FRAME_LEN_W'(cmd_c);
+                  txf_cls[p][st] <= PRIO_W'(cmd_a);
+                  txf_res_time[p][st] <= RES_TIME_W'(cmd_b);
+                  model_txf(p, st, cmd_c, cmd_a, cmd_b, width);
+                end
+              end
+            end
             default: ;
           endcase
           cmd_ack = cmd_seq;
@@ -654,25 +692,22 @@ module tb_csr;
               m_rx_bytes[p] += longint'(len);
               if (status != RX_OK) m_rx_errors[p]++;
             end
-            if (bytes_only || $urandom_range(2, 0) == 0) begin
-              int len;
-              int cls;
-              int res;
-              int bin;
-              len = bytes_only ? 16383 : $urandom_range(16383, 1);
-              cls = $urandom_range(7, 0);
-              res = ($urandom_range(7, 0) == 0) ? $urandom_range(65535, 0) :
-                  $urandom_range(width * 18, 0);
-              if (res > 65535) res = 65535;
-              txf_next[p] = 1'b1;
-              txf_len[p] <= FRAME_LEN_W'(len);
-              txf_cls[p] <= PRIO_W'(cls);
-              txf_res_time[p] <= RES_TIME_W'(res);
-              m_tx_frames[p]++;
-              m_tx_bytes[p] += longint'(len);
-              bin = res / width;
-              if (bin > 15) bin = 15;
-              m_hist[cls*HIST_BINS+bin]++;
+            for (int st = 0; st < NUM_STREAMS; st++) begin
+              if (!txf_next[p][st] && (bytes_only || $urandom_range(2, 0) == 0)) begin
+                int len;
+                int cls;
+                int res;
+                len = bytes_only ? 16383 : $urandom_range(16383, 1);
+                cls = $urandom_range(7, 0);
+                res = ($urandom_range(7, 0) == 0) ? $urandom_range(65535, 0) :
+                    $urandom_range(width * 18, 0);
+                if (res > 65535) res = 65535;
+                txf_next[p][st] = 1'b1;
+                txf_len[p][st] <= FRAME_LEN_W'(len);
+                txf_cls[p][st] <= PRIO_W'(cls);
+                txf_res_time[p][st] <= RES_TIME_W'(res);
+                model_txf(p, st, len, cls, res, width);
+              end
             end
             if (!bytes_only && !sof_next[p] && $urandom_range(3, 0) == 0) begin
               sof_next[p] = 1'b1;
@@ -926,6 +961,12 @@ module tb_csr;
         16'h0418,
         16'h0FFC,
         16'h1280,
+        16'h17FC,
+        16'h1804,
+        16'h1818,
+        16'h181C,
+        16'h193C,
+        16'h1940,
         16'h1FFC,
         16'h3400,
         16'h3FFC,
@@ -954,6 +995,10 @@ module tb_csr;
         16'h100C,
         16'h1010,
         16'h1014,
+        16'h1808,
+        16'h180C,
+        16'h1810,
+        16'h1934,
         16'h2014,
         16'h2020,
         16'h203C,
@@ -1033,6 +1078,9 @@ module tb_csr;
       expect_counter(base + 16'h28, m_rx_drops[p], {what, " RX_DROPS"});
       expect_counter(base + 16'h30, m_tx_frames[p], {what, " TX_FRAMES"});
       expect_counter(base + 16'h38, m_tx_bytes[p], {what, " TX_BYTES"});
+      base = 16'(PREEMPT_BLOCK + 16'h20 * p);
+      expect_counter(base + 16'h08, m_txp_frames[p], {what, " TXP_FRAMES"});
+      expect_counter(base + 16'h10, m_txp_bytes[p], {what, " TXP_BYTES"});
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       bit [15:0] base;
@@ -1059,13 +1107,13 @@ module tb_csr;
 
     // reads under traffic give a value between the counts before and after the read
     traffic_on = 1'b1;
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < 15; i++) begin
       bit [15:0] addr;
       int p;
       int q;
       p = $urandom_range(NUM_PORTS - 1, 0);
       q = $urandom_range(NUM_QUEUES - 1, 0);
-      unique case (i % 4)
+      unique case (i % 5)
         0: begin
           addr = 16'(PORT_BLOCK + 16'h40 * p + 16'h18);
           low_bound = m_rx_bytes[p];
@@ -1077,6 +1125,12 @@ module tb_csr;
           low_bound = m_tx_frames[p];
           read_counter(addr, value);
           high_bound = m_tx_frames[p];
+        end
+        4: begin
+          addr = 16'(PREEMPT_BLOCK + 16'h20 * p + 16'h10);
+          low_bound = m_txp_bytes[p];
+          read_counter(addr, value);
+          high_bound = m_txp_bytes[p];
         end
         2: begin
           addr = 16'(QUEUE_BLOCK + 16'h40 * q + 16'h20);
@@ -1123,6 +1177,10 @@ module tb_csr;
     check(m_rx_bytes[0] > 64'hFFFF_FFFF, "byte count did not pass 32 bits");
     expect_counter(16'(PORT_BLOCK + 16'h18), m_rx_bytes[0], "RX_BYTES past 32 bits");
     expect_counter(16'(PORT_BLOCK + 16'h40 * 9 + 16'h38), m_tx_bytes[9], "TX_BYTES past 32 bits");
+    check(!PREEMPT_EN || m_txp_bytes[4] > 64'hFFFF_FFFF,
+          "preemptable byte count did not pass 32 bits");
+    expect_counter(16'(PREEMPT_BLOCK + 16'h20 * 4 + 16'h10), m_txp_bytes[4],
+                   "TXP_BYTES past 32 bits");
 
     // two low reads and then a high read: the latch holds the second counter
     read_counter(16'(PORT_BLOCK + 16'h38), value_a);
@@ -1555,6 +1613,63 @@ module tb_csr;
         queue_enable_shadow == {model[int'(16'h012C)][15:0], model[int'(16'h0128)],
                                   model[int'(16'h0124)]},
         "queue_enable_shadow_o");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      data = model[int'(PREEMPT_BLOCK+16'h20*p)];
+      check(port_cfg[p].preempt_mask == data[7:0] && port_cfg[p].preempt_active == data[8],
+            $sformatf("port_cfg_o preemption of port %0d", p));
+    end
+  endtask
+
+  // the PREEMPT fields, their strobes and outputs, and frames of both streams in one cycle
+  task automatic test_preempt();
+    bit [15:0] addr;
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit err;
+    int bin_width;
+    int entry;
+    longint unsigned bin_before;
+
+    addr = 16'(PREEMPT_BLOCK + 16'h20 * 3);
+    wr(addr, 32'hFFFF_FFFF);
+    expect_rd(addr, PREEMPT_EN ? 32'h1FF : 0, "PREEMPT after a write of ones");
+    check(
+        port_cfg[3].preempt_mask == (PREEMPT_EN ? 8'hFF : 8'h00)
+            && port_cfg[3].preempt_active == PREEMPT_EN,
+        "port_cfg_o after a write of ones");
+    wr(addr, 32'h0, 4'h1);
+    expect_rd(addr, PREEMPT_EN ? 32'h100 : 0, "MASK cleared alone");
+    check(port_cfg[3].preempt_mask == '0 && port_cfg[3].preempt_active == PREEMPT_EN,
+          "port_cfg_o after MASK cleared alone");
+    wr(addr, 32'h0000_00A5, 4'h2);
+    expect_rd(addr, 0, "ACTIVE cleared alone");
+    wr(addr, 32'h0000_0024);
+    expect_rd(addr, PREEMPT_EN ? 32'h24 : 0, "MASK without ACTIVE");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p == 3) continue;
+      expect_rd(16'(PREEMPT_BLOCK + 16'h20 * p), model[int'(PREEMPT_BLOCK+16'h20*p)],
+                "PREEMPT of another port");
+    end
+    wr(addr, 32'h0);
+
+    // the counters are read-only, and their high words follow the shared latch
+    bus.write(16'(addr + 16'h08), 32'h1, err);
+    check(err, "write to TXP_FRAMES");
+    bus.write(16'(addr + 16'h14), 32'h1, err);
+    check(err, "write to the high word of TXP_BYTES");
+
+    // twenty frame events in one cycle, all in one histogram bin
+    bin_width = (hist_width == 0) ? 1 : hist_width;
+    entry = 5 * HIST_BINS + 3;
+    rd(16'(HIST_BLOCK + 4 * entry), data, err);
+    bin_before = m_hist[entry];
+    command(CMD_TXF, 5, 3 * bin_width, 777);
+    core_cycles(8);
+    expected = data + 32'(m_hist[entry] - bin_before);
+    check(m_hist[entry] - bin_before == (PREEMPT_EN ? 2 : 1) * NUM_PORTS,
+          "frame events of one cycle in the model");
+    expect_rd(16'(HIST_BLOCK + 4 * entry), expected, "bin after frames on both streams");
+    check_all_counters("after frames on both streams");
   endtask
 
   task automatic test_core_reset();
@@ -1592,7 +1707,7 @@ module tb_csr;
   initial begin
     errors = 0;
     map = new();
-    map.build();
+    map.build(PREEMPT_EN);
     bus = new(apb);
     traffic_on = 1'b0;
     bytes_only = 1'b0;
@@ -1619,6 +1734,7 @@ module tb_csr;
     if ($test$plusargs("long")) test_counter_high_words();
     test_histogram(37);
     test_histogram(0);
+    test_preempt();
     stage_force_err = STAGE_ERR_FULL;
     begin
       int error;

@@ -35,7 +35,7 @@ package tb_csr_pkg;
       regs.push_back(r);
     endfunction
 
-    function void build();
+    function void build(bit preempt_en);
       // global
       add(16'h0000, ACC_RO, 32'h4C55_4254, 0);
       add(16'h0004, ACC_RO, 32'h0001_0000, 0);
@@ -97,6 +97,13 @@ package tb_csr_pkg;
         add(base + 16'h08, ACC_RW, 16384, 32'h000F_FFFF);
         add(base + 16'h0C, ACC_RO, 0, 0);
         for (int w = 4; w < 16; w++) add(base + 16'(4 * w), ACC_RO, 0, 0);
+      end
+      // preemption, which reads zero and takes no write in a build without it
+      for (int p = 0; p < 10; p++) begin
+        bit [15:0] base;
+        base = 16'(16'h1800 + 16'h20 * p);
+        add(base + 16'h00, ACC_RW, 0, preempt_en ? 32'h1FF : 0);
+        for (int w = 2; w < 6; w++) add(base + 16'(4 * w), ACC_RO, 0, 0);
       end
       // queues
       for (int q = 0; q < 80; q++) begin
