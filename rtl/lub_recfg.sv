@@ -59,7 +59,7 @@ module lub_recfg
     input  logic            [   NUM_DIRS-1:0]                walker_idle_i,
     input  logic            [ NUM_QUEUES-1:0][         15:0] enq_frames_i,
     input  logic            [ NUM_QUEUES-1:0][         15:0] deq_frames_i,
-    // selections, and the frames that left them by a start or a return
+    // selections, and the frames that left them by an end on the wire or a return
     input  logic            [   NUM_DIRS-1:0]                pop_valid_i,
     input  lub_queue_t      [   NUM_DIRS-1:0]                pop_queue_i,
     input  logic            [ NUM_QUEUES-1:0][          1:0] out_events_i,
@@ -71,9 +71,15 @@ module lub_recfg
   localparam int unsigned FLIGHT_W = 16;
   localparam logic [15:0] CROSS_NONE = 16'hFFFF;
   localparam logic [15:0] CROSS_MAX = 16'hFFFE;
-  // a queue holds at most two selected frames, and the count lags the events
-  localparam int unsigned SELECTED_MAX = 4;
-  localparam int unsigned SELECTED_W = $clog2(SELECTED_MAX + 1);
+  // A queue has frames on one stream at a time. Between selection and end such a frame is in the
+  // queue's selected-frame FIFO or holds a cell issued to the egress FIFO of the stream or on its
+  // wire, which bounds them at 11 on a DU port. The count is sized for twice that, to cover the
+  // events that come late and any register that a stream adds ahead of its wire.
+  localparam int unsigned SELECTED_FRAMES = 2;
+  localparam int unsigned EGRESS_CELLS = 8;
+  localparam int unsigned OPEN_MAX = SELECTED_FRAMES + EGRESS_CELLS + 1;
+  localparam int unsigned SELECTED_W = $clog2(2 * OPEN_MAX + 1);
+  localparam int unsigned SELECTED_MAX = (1 << SELECTED_W) - 1;
 
   // frames between first beat and outcome, per ingress port and epoch parity
   logic [NUM_PORTS-1:0][1:0][FLIGHT_W-1:0] flight_q;
@@ -135,7 +141,7 @@ module lub_recfg
   logic cur_bank;
 
   // frames of each queue that have left it for good: the dequeue count counts a frame at
-  // selection, so the frames selected and neither started nor returned are taken off
+  // selection, so the frames selected and neither ended on the wire nor returned are taken off
   logic [NUM_DIRS-1:0] pop_valid_q;
   lub_queue_t [NUM_DIRS-1:0] pop_queue_q;
   logic [NUM_QUEUES-1:0] popped;
@@ -356,7 +362,8 @@ module lub_recfg
 
   // completion and application
   assign drain = busy_q && !drained_q && all_old_zero;
-  // the egress side has crossed at its first frame boundary after the acceptance
+  // the egress side has crossed at its first express frame boundary after the acceptance, and the
+  // preemptable stream counts as crossed at once
   assign crossing = busy_q ? (named_q & ~crossed_q & old_zero & (egress_seen_q | boundary_i)) : '0;
   assign applied = busy_q && !applied_q && drained_q && ((named_q & ~(crossed_q | crossing)) == '0)
                    && flush_quiet;
@@ -490,7 +497,9 @@ module lub_recfg
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_selected_check
     `LUB_ASSERT(LeaveAfterSelection, 32'(out_events_i[q]) <= 32'(selected_q[q]))
-    `LUB_ASSERT(SelectedInRange, 32'(selected_q[q]) <= SELECTED_MAX)
+    `LUB_ASSERT(SelectedNoWrap,
+                32'(selected_q[q]) + 32'(popped[q]) - 32'(out_events_i[q]) <= SELECTED_MAX)
+    `LUB_ASSERT(SelectedWithinBound, 32'(selected_q[q]) <= 2 * OPEN_MAX)
   end
 
 endmodule

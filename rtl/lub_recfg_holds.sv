@@ -392,8 +392,9 @@ module lub_recfg_holds
 
   assign m_port = m_key_q[FLOW_KEY_W-1-:PORT_W];
 
-  // a fence is passed when the frames that started, were returned or were flushed reach it, in
-  // serial order; a frame only selected may still wait behind a pause
+  // a fence is passed when the frames that ended on the wire, were returned or were flushed reach
+  // it, in serial order; a frame only selected may still wait behind a pause, and one only started
+  // may still be overtaken on the wire by a frame of the other stream
   always_comb begin
     for (int d = 0; d < int'(NUM_DIRS); d++) begin
       for (int s = 0; s < int'(NUM_HOLDS); s++) begin
