@@ -28,6 +28,7 @@ module lub_recfg
     input  lub_port_t       [   NUM_DIRS-1:0]                done_port_i,
     input  lub_epoch_t      [   NUM_DIRS-1:0]                done_epoch_i,
     input  logic            [  NUM_PORTS-1:0]                boundary_i,
+    input  logic            [  NUM_PORTS-1:0]                egress_open_i,
     // classification staging
     output logic                                             commit_pending_o,
     input  logic                                             stage_busy_i,
@@ -305,6 +306,7 @@ module lub_recfg
       .flush_queue_o (flush_queue_o),
       .flush_ready_i (flush_ready_i),
       .walker_idle_i (walker_idle_i),
+      .egress_open_i (egress_open_i),
       .hold_wait_i   (off_wait),
       .quiet_o       (flush_quiet)
   );

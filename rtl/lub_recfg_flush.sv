@@ -13,6 +13,7 @@ module lub_recfg_flush
     output lub_queue_t [  NUM_DIRS-1:0]       flush_queue_o,
     input  logic       [  NUM_DIRS-1:0]       flush_ready_i,
     input  logic       [  NUM_DIRS-1:0]       walker_idle_i,
+    input  logic       [ NUM_PORTS-1:0]       egress_open_i,
     input  logic                              hold_wait_i,
     output logic                              quiet_o
 );
@@ -24,6 +25,7 @@ module lub_recfg_flush
 
   logic [NUM_QUEUES-1:0] pending;
   logic [NUM_DIRS-1:0] busy;
+  logic open_wait;
   logic [WAIT_W-1:0] quiet_q;
 
   // queues that are disabled, or whose port is, and still hold a frame
@@ -97,12 +99,16 @@ module lub_recfg_flush
     `LUB_ASSERT(FlushInDirection, valid_q |-> 32'(queue_q) - BASE < COUNT)
   end
 
-  // flushes and the walks behind them have finished, and no hold is left to append frames to a
-  // flushed queue; the quiet cycles after the last such hold cover the count of its append
+  // a disabled port still reading the cells of a frame it started, on either stream
+  assign open_wait = (egress_open_i & ~port_enable_i) != '0;
+
+  // flushes and the walks behind them have finished, no disabled port has a frame open, and no
+  // hold is left to append frames to a flushed queue; the quiet cycles after the last such hold
+  // cover the count of its append
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= '0;
-    end else if (busy != '0 || hold_wait_i) begin
+    end else if (busy != '0 || open_wait || hold_wait_i) begin
       quiet_q <= '0;
     end else if (quiet_q != WAIT_W'(QUIET_CYCLES)) begin
       quiet_q <= quiet_q + 1'b1;

@@ -260,6 +260,7 @@ module tb_csr;
       .done_port_i          (done_port),
       .done_epoch_i         (done_epoch),
       .boundary_i           (boundary),
+      .egress_open_i        ('0),
       .commit_pending_o     (commit_pending),
       .stage_busy_i         (stage_busy),
       .staged_ports_i       (staged_ports),
