@@ -496,6 +496,7 @@ module lub_recfg
   `LUB_ASSERT(PendingWhileReplaying, replay_wait_q |-> commit_pending_o)
   `LUB_ASSERT(NoOverlap, accept |-> !busy_q)
   `LUB_ASSERT(AppliedEpochNotAhead, !epoch_before(epoch_q, applied_epoch_q))
+  `LUB_ASSERT(AppliedWithNoOpenFrame, applied |-> (egress_open_i & ~port_enable_q[cur_bank]) == '0)
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_selected_check
     `LUB_ASSERT(LeaveAfterSelection, 32'(out_events_i[q]) <= 32'(selected_q[q]))
