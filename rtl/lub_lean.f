@@ -2,3 +2,4 @@
 -GMCAST_EN=0
 -GSHAPER_EN=0
 -GHIST_EN=0
+-GPREEMPT_EN=0

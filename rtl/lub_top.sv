@@ -239,18 +239,21 @@ module lub_top
   logic            [  NUM_PORTS-1:0][     PRIO_W-1:0] sel_prio;
   logic            [  NUM_PORTS-1:0]                  sel_strict;
   logic            [  NUM_PORTS-1:0]                  sel_ready;
-  logic            [  NUM_PORTS-1:0]                  lookahead_ok;
+  logic            [  NUM_PORTS-1:0][NUM_STREAMS-1:0] lookahead_ok;
+  lub_stream_e     [  NUM_PORTS-1:0]                  sel_stream;
+  logic            [ NUM_QUEUES-1:0][NUM_STREAMS-1:0] queue_busy;
+  logic            [  NUM_PORTS-1:0]                  egress_open;
   logic            [ NUM_QUEUES-1:0]                  sel_room;
   logic            [ NUM_QUEUES-1:0]                  head_valid;
   logic            [ NUM_QUEUES-1:0][FRAME_LEN_W-1:0] head_len;
   logic            [  NUM_PORTS-1:0][  NUM_PRIOS-1:0] pause_q;
   logic            [  NUM_PORTS-1:0]                  port_enable_now;
   logic            [  NUM_PORTS-1:0]                  boundary;
-  logic            [  NUM_PORTS-1:0]                  txf_valid;
-  logic            [  NUM_PORTS-1:0][FRAME_LEN_W-1:0] txf_len;
-  logic            [  NUM_PORTS-1:0][     PRIO_W-1:0] txf_prio;
-  logic            [  NUM_PORTS-1:0][     PRIO_W-1:0] txf_cls;
-  logic            [  NUM_PORTS-1:0][ RES_TIME_W-1:0] txf_res_time;
+  logic            [  NUM_PORTS-1:0][NUM_STREAMS-1:0]                  txf_valid;
+  logic            [  NUM_PORTS-1:0][NUM_STREAMS-1:0][FRAME_LEN_W-1:0] txf_len;
+  logic            [  NUM_PORTS-1:0][NUM_STREAMS-1:0][     PRIO_W-1:0] txf_prio;
+  logic            [  NUM_PORTS-1:0][NUM_STREAMS-1:0][     PRIO_W-1:0] txf_cls;
+  logic            [  NUM_PORTS-1:0][NUM_STREAMS-1:0][ RES_TIME_W-1:0] txf_res_time;
 
   // pause states are registered on entry, so a change takes effect one cycle later
   always_ff @(posedge clk_i or negedge core_rst_n) begin
@@ -589,7 +592,8 @@ module lub_top
   // schedulers, one per egress port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sched
     lub_sched #(
-        .SHAPER_EN(SHAPER_EN)
+        .SHAPER_EN (SHAPER_EN),
+        .PREEMPT_EN(PREEMPT_EN)
     ) u_sched (
         .clk_i         (clk_i),
         .rst_ni        (core_rst_n),
@@ -604,8 +608,10 @@ module lub_top
         .sel_valid_o   (sel_valid[p]),
         .sel_prio_o    (sel_prio[p]),
         .sel_strict_o  (sel_strict[p]),
+        .sel_stream_o  (sel_stream[p]),
         .sel_ready_i   (sel_ready[p]),
-        .lookahead_ok_i(lookahead_ok[p])
+        .lookahead_ok_i(lookahead_ok[p]),
+        .queue_busy_i  (queue_busy[p*NUM_PRIOS+:NUM_PRIOS])
     );
   end
 
@@ -614,7 +620,8 @@ module lub_top
       .NUM_OUT   (NUM_DU),
       .DATA_W    (DU_DATA_W),
       .QUEUE_BASE(NUM_DL_QUEUES),
-      .FIFO_CELLS(8)
+      .FIFO_CELLS(8),
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_tx_ul (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
@@ -623,9 +630,11 @@ module lub_top
       .sel_valid_i     (sel_valid[NUM_PORTS-1:NUM_RU]),
       .sel_prio_i      (sel_prio[NUM_PORTS-1:NUM_RU]),
       .sel_strict_i    (sel_strict[NUM_PORTS-1:NUM_RU]),
+      .sel_stream_i    (sel_stream[NUM_PORTS-1:NUM_RU]),
       .sel_ready_o     (sel_ready[NUM_PORTS-1:NUM_RU]),
       .lookahead_ok_o  (lookahead_ok[NUM_PORTS-1:NUM_RU]),
       .room_o          (sel_room[NUM_QUEUES-1:DL_NQ]),
+      .queue_busy_o    (queue_busy[NUM_QUEUES-1:NUM_DL_QUEUES]),
       .head_i          (ul_head),
       .pop_valid_o     (ul_pop_valid),
       .pop_queue_o     (ul_pop_queue),
@@ -656,7 +665,14 @@ module lub_top
       .m_tuser_o       (du_m_tuser_o),
       .m_tvalid_o      (du_m_tvalid_o),
       .m_tready_i      (du_m_tready_i),
+      .pm_tdata_o      (du_pm_tdata_o),
+      .pm_tkeep_o      (du_pm_tkeep_o),
+      .pm_tlast_o      (du_pm_tlast_o),
+      .pm_tuser_o      (du_pm_tuser_o),
+      .pm_tvalid_o     (du_pm_tvalid_o),
+      .pm_tready_i     (du_pm_tready_i),
       .boundary_o      (boundary[NUM_PORTS-1:NUM_RU]),
+      .open_o          (egress_open[NUM_PORTS-1:NUM_RU]),
       .txf_valid_o     (txf_valid[NUM_PORTS-1:NUM_RU]),
       .txf_len_o       (txf_len[NUM_PORTS-1:NUM_RU]),
       .txf_prio_o      (txf_prio[NUM_PORTS-1:NUM_RU]),
@@ -669,7 +685,8 @@ module lub_top
       .NUM_OUT   (NUM_RU),
       .DATA_W    (RU_DATA_W),
       .QUEUE_BASE(0),
-      .FIFO_CELLS(2)
+      .FIFO_CELLS(2),
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_tx_dl (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
@@ -678,9 +695,11 @@ module lub_top
       .sel_valid_i     (sel_valid[NUM_RU-1:0]),
       .sel_prio_i      (sel_prio[NUM_RU-1:0]),
       .sel_strict_i    (sel_strict[NUM_RU-1:0]),
+      .sel_stream_i    (sel_stream[NUM_RU-1:0]),
       .sel_ready_o     (sel_ready[NUM_RU-1:0]),
       .lookahead_ok_o  (lookahead_ok[NUM_RU-1:0]),
       .room_o          (sel_room[DL_NQ-1:0]),
+      .queue_busy_o    (queue_busy[NUM_DL_QUEUES-1:0]),
       .head_i          (dl_head),
       .pop_valid_o     (dl_pop_valid),
       .pop_queue_o     (dl_pop_queue),
@@ -711,7 +730,14 @@ module lub_top
       .m_tuser_o       (ru_m_tuser_o),
       .m_tvalid_o      (ru_m_tvalid_o),
       .m_tready_i      (ru_m_tready_i),
+      .pm_tdata_o      (ru_pm_tdata_o),
+      .pm_tkeep_o      (ru_pm_tkeep_o),
+      .pm_tlast_o      (ru_pm_tlast_o),
+      .pm_tuser_o      (ru_pm_tuser_o),
+      .pm_tvalid_o     (ru_pm_tvalid_o),
+      .pm_tready_i     (ru_pm_tready_i),
       .boundary_o      (boundary[NUM_RU-1:0]),
+      .open_o          (egress_open[NUM_RU-1:0]),
       .txf_valid_o     (txf_valid[NUM_RU-1:0]),
       .txf_len_o       (txf_len[NUM_RU-1:0]),
       .txf_prio_o      (txf_prio[NUM_RU-1:0]),
@@ -744,6 +770,7 @@ module lub_top
       .done_port_i          (done_port),
       .done_epoch_i         (done_epoch),
       .boundary_i           (boundary),
+      .egress_open_i        (egress_open),
       .commit_pending_o     (commit_pending),
       .stage_busy_i         (stage_busy),
       .staged_ports_i       (staged_ports),
@@ -784,7 +811,8 @@ module lub_top
   lub_csr #(
       .MCAST_EN (MCAST_EN),
       .SHAPER_EN(SHAPER_EN),
-      .HIST_EN  (HIST_EN)
+      .HIST_EN   (HIST_EN),
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_csr (
       .pclk_i               (pclk_i),
       .presetn_i            (presetn_i),
@@ -874,17 +902,5 @@ module lub_top
   `LUB_ASSERT(ChargedWithinHeld,
               32'(charged_cells) <= 32'(cells_held[DIR_UL]) + 32'(cells_held[DIR_DL]), clk_i,
               core_rst_n)
-
-  // preemptable streams, idle until the read engines drive them
-  assign ru_pm_tdata_o  = '0;
-  assign ru_pm_tkeep_o  = '0;
-  assign ru_pm_tlast_o  = '0;
-  assign ru_pm_tuser_o  = '0;
-  assign ru_pm_tvalid_o = '0;
-  assign du_pm_tdata_o  = '0;
-  assign du_pm_tkeep_o  = '0;
-  assign du_pm_tlast_o  = '0;
-  assign du_pm_tuser_o  = '0;
-  assign du_pm_tvalid_o = '0;
 
 endmodule
