@@ -1,7 +1,8 @@
 module tb_sched
   import lub_pkg::*;
 #(
-    parameter bit SHAPER_EN = 1'b1
+    parameter bit SHAPER_EN  = 1'b1,
+    parameter bit PREEMPT_EN = 1'b1
 );
 
   localparam int unsigned MAX_CYCLES = 250000;
@@ -10,6 +11,7 @@ module tb_sched
   // reference model of one port scheduler, in plain integers
   class sched_model;
     bit shaper_en;
+    bit preempt_en;
 
     bit head_valid[NUM_PRIOS];
     int head_len[NUM_PRIOS];
@@ -24,10 +26,15 @@ module tb_sched
     longint port_rate;
     longint port_burst;
     int overhead;
-    bit lookahead;
+    bit lookahead[NUM_STREAMS];
+    bit active;
+    bit mask[NUM_PRIOS];
+    bit busy[NUM_PRIOS][NUM_STREAMS];
 
     longint deficit[NUM_PRIOS];
-    int last_served;
+    int last_served[NUM_STREAMS];
+    int stream[NUM_PRIOS];
+    bit taken_before[NUM_PRIOS];
     longint queue_tokens[NUM_PRIOS];
     longint port_tokens;
     bit port_charge;
@@ -36,22 +43,31 @@ module tb_sched
     bit backlogged[NUM_PRIOS];
     bit eligible[NUM_PRIOS];
     int strict_idx;
-    int drr_idx;
+    int drr_idx[NUM_STREAMS];
     bit valid;
     int prio;
     bit is_strict;
+    int sel_stream;
 
-    function new(bit shaper_en);
-      this.shaper_en = shaper_en;
+    function new(bit shaper_en, bit preempt_en);
+      this.shaper_en  = shaper_en;
+      this.preempt_en = preempt_en;
       reset();
+    endfunction
+
+    // the stream a queue is configured for
+    function int wanted(int q);
+      return (preempt_en && active && mask[q] && !strict[q]) ? 1 : 0;
     endfunction
 
     function void reset();
       foreach (deficit[q]) begin
         deficit[q] = 0;
         queue_tokens[q] = 0;
+        stream[q] = 0;
+        taken_before[q] = 0;
       end
-      last_served = 0;
+      foreach (last_served[s]) last_served[s] = 0;
       port_tokens = 0;
       port_charge = 0;
       port_cost   = 0;
@@ -63,6 +79,8 @@ module tb_sched
         backlogged[q] = frames[q] != 0 || head_valid[q];
         eligible[q]   = backlogged[q] && !pause[q] && queue_enable[q] && port_enable;
         if (shaper_en && (queue_tokens[q] < 0 || port_tokens < 0)) eligible[q] = 0;
+        // a queue waiting to change its stream is not eligible
+        if (stream[q] != wanted(q)) eligible[q] = 0;
       end
       strict_idx = -1;
       for (int q = NUM_PRIOS - 1; q >= 0; q--) begin
@@ -72,17 +90,25 @@ module tb_sched
         end
       end
       // nothing else while the top strict queue waits for its head
-      drr_idx = -1;
-      for (int k = 0; k < NUM_PRIOS && strict_idx < 0; k++) begin
-        int q = (last_served + k) % NUM_PRIOS;
-        if (eligible[q] && !strict[q] && deficit[q] > 0 && head_valid[q]) begin
-          drr_idx = q;
-          break;
+      foreach (drr_idx[s]) begin
+        drr_idx[s] = -1;
+        for (int k = 0; k < NUM_PRIOS && strict_idx < 0; k++) begin
+          int q = (last_served[s] + k) % NUM_PRIOS;
+          if (eligible[q] && !strict[q] && deficit[q] > 0 && head_valid[q] && stream[q] == s) begin
+            drr_idx[s] = q;
+            break;
+          end
         end
       end
-      is_strict = (strict_idx >= 0);
-      valid = is_strict ? head_valid[strict_idx] : (drr_idx >= 0 && lookahead);
-      prio = is_strict ? strict_idx : drr_idx;
+      begin
+        bit strict_go = strict_idx >= 0 && head_valid[strict_idx];
+        bit express_go = drr_idx[0] >= 0 && lookahead[0];
+        bit preempt_go = drr_idx[1] >= 0 && lookahead[1] && !express_go;
+        valid = strict_go || express_go || preempt_go;
+        is_strict = (strict_idx >= 0);
+        sel_stream = preempt_go ? 1 : 0;
+        prio = is_strict ? strict_idx : preempt_go ? drr_idx[1] : drr_idx[0];
+      end
     endfunction
 
     function longint bucket(longint tokens, longint rate, longint burst, bit charge, longint cost);
@@ -95,13 +121,14 @@ module tb_sched
     endfunction
 
     // refills for backlogged queues only; idle and strict queues keep no deficit
+    // each stream refills its own queues
     function void update(bit take);
-      bit candidates = 0;
-      bit credit = 0;
+      bit candidates[NUM_STREAMS] = '{default: 0};
+      bit credit[NUM_STREAMS] = '{default: 0};
       foreach (eligible[q]) begin
         if (eligible[q] && !strict[q]) begin
-          candidates = 1;
-          if (deficit[q] > 0) credit = 1;
+          candidates[stream[q]] = 1;
+          if (deficit[q] > 0) credit[stream[q]] = 1;
         end
       end
       foreach (deficit[q]) begin
@@ -109,11 +136,18 @@ module tb_sched
           deficit[q] = 0;
         end else if (take && !is_strict && prio == q) begin
           deficit[q] -= head_len[q];
-        end else if (candidates && !credit && deficit[q] <= 0) begin
+        end else if (candidates[stream[q]] && !credit[stream[q]] && deficit[q] <= 0) begin
           deficit[q] += quantum[q];
         end
       end
-      if (take && !is_strict) last_served = prio;
+      if (take && !is_strict) last_served[sel_stream] = prio;
+
+      // The busy bits come from the read engine two cycles after the selection, so a queue
+      // taken in the cycle before is taken as busy too.
+      foreach (stream[q]) begin
+        if (!busy[q][stream[q]] && !taken_before[q]) stream[q] = wanted(q);
+        taken_before[q] = take && prio == q;
+      end
       if (shaper_en) begin
         foreach (queue_tokens[q]) begin
           queue_tokens[q] = bucket(
@@ -131,24 +165,27 @@ module tb_sched
     endfunction
   endclass
 
-  logic                                            clk;
-  logic                                            rst_n;
-  logic           [NUM_PRIOS-1:0]                  head_valid;
-  logic           [NUM_PRIOS-1:0][FRAME_LEN_W-1:0] head_len;
-  logic           [NUM_PRIOS-1:0][           15:0] queue_frames;
-  logic           [NUM_PRIOS-1:0]                  pause;
-  logic           [NUM_PRIOS-1:0]                  queue_enable;
-  logic                                            port_enable;
-  lub_queue_cfg_t [NUM_PRIOS-1:0]                  queue_cfg;
-  lub_port_cfg_t                                   port_cfg;
-  logic                                            sel_valid;
-  logic           [   PRIO_W-1:0]                  sel_prio;
-  logic                                            sel_strict;
-  logic                                            sel_ready;
-  logic                                            lookahead_ok;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic           [  NUM_PRIOS-1:0]                  head_valid;
+  logic           [  NUM_PRIOS-1:0][FRAME_LEN_W-1:0] head_len;
+  logic           [  NUM_PRIOS-1:0][           15:0] queue_frames;
+  logic           [  NUM_PRIOS-1:0]                  pause;
+  logic           [  NUM_PRIOS-1:0]                  queue_enable;
+  logic                                              port_enable;
+  lub_queue_cfg_t [  NUM_PRIOS-1:0]                  queue_cfg;
+  lub_port_cfg_t                                     port_cfg;
+  logic                                              sel_valid;
+  logic           [     PRIO_W-1:0]                  sel_prio;
+  logic                                              sel_strict;
+  lub_stream_e                                       sel_stream;
+  logic                                              sel_ready;
+  logic           [NUM_STREAMS-1:0]                  lookahead_ok;
+  logic           [  NUM_PRIOS-1:0][NUM_STREAMS-1:0] queue_busy;
 
   lub_sched #(
-      .SHAPER_EN(SHAPER_EN)
+      .SHAPER_EN (SHAPER_EN),
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -163,7 +200,9 @@ module tb_sched
       .sel_valid_o   (sel_valid),
       .sel_prio_o    (sel_prio),
       .sel_strict_o  (sel_strict),
+      .sel_stream_o  (sel_stream),
       .sel_ready_i   (sel_ready),
+      .queue_busy_i  (queue_busy),
       .lookahead_ok_i(lookahead_ok)
   );
 
@@ -182,6 +221,17 @@ module tb_sched
   int arrival_rate;
   bit check_strict;
   int taken_prios[$];
+
+  // frames selected and not yet ended per queue and stream, as the read engine holds them, and
+  // the busy bits it reports two cycles after a selection
+  int outstanding[NUM_PRIOS][NUM_STREAMS];
+  logic [NUM_PRIOS-1:0][NUM_STREAMS-1:0] busy_next;
+  int end_percent;
+  bit preempt_stall;
+  int stream_selections[NUM_STREAMS];
+  int strict_selections;
+  int stream_changes;
+  int wait_cycles;
 
   // measurements
   longint served_bytes[NUM_PRIOS];
@@ -222,7 +272,12 @@ module tb_sched
     model.port_rate = longint'(port_cfg.shaper_rate);
     model.port_burst = longint'(port_cfg.shaper_burst);
     model.overhead = int'(port_cfg.wire_overhead);
-    model.lookahead = lookahead_ok;
+    model.active = port_cfg.preempt_active;
+    foreach (model.lookahead[s]) model.lookahead[s] = lookahead_ok[s];
+    foreach (model.mask[q]) begin
+      model.mask[q] = port_cfg.preempt_mask[q];
+      for (int s = 0; s < NUM_STREAMS; s++) model.busy[q][s] = queue_busy[q][s];
+    end
   endfunction
 
   // one clock cycle: compare with the model, answer, advance
@@ -234,11 +289,12 @@ module tb_sched
     load_model();
     model.predict();
     if (sel_valid !== model.valid || (model.valid && (sel_prio !== PRIO_W'(model.prio)
-        || sel_strict !== model.is_strict))) begin
+        || sel_strict !== model.is_strict || int'(sel_stream) != model.sel_stream))) begin
       errors++;
       if (errors <= 10) begin
-        $error("cycle %0d: selection %b/%0d/%b, model %b/%0d/%b", cycles, sel_valid, sel_prio,
-               sel_strict, model.valid, model.prio, model.is_strict);
+        $error("cycle %0d: selection %b/%0d/%b/%0d, model %b/%0d/%b/%0d", cycles, sel_valid,
+               sel_prio, sel_strict, sel_stream, model.valid, model.prio, model.is_strict,
+               model.sel_stream);
       end
     end
 
@@ -271,12 +327,58 @@ module tb_sched
       end
     end
 
+    // stream rules, from the frames the engine holds
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (outstanding[q][0] != 0 && outstanding[q][1] != 0) begin
+        errors++;
+        $error("cycle %0d: queue %0d holds frames on both streams", cycles, q);
+      end
+    end
+    if (sel_valid && sel_strict && sel_stream != STREAM_EXPRESS) begin
+      errors++;
+      $error("cycle %0d: strict priority %0d selected on the preemptable stream", cycles, sel_prio);
+    end
+    if (sel_valid && !PREEMPT_EN && sel_stream != STREAM_EXPRESS) begin
+      errors++;
+      $error("cycle %0d: preemptable selection in a build without preemption", cycles);
+    end
+    if (sel_valid && outstanding[sel_prio][1-int'(sel_stream)] != 0) begin
+      errors++;
+      $error("cycle %0d: priority %0d selected on stream %0d while it holds frames on the other",
+             cycles, sel_prio, sel_stream);
+    end
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (model.stream[q] != model.wanted(q) && model.backlogged[q]) wait_cycles++;
+    end
+
     sel_ready = sel_valid && ($urandom_range(99) < ready_percent);
     take = sel_valid && sel_ready;
     #1;
     @(posedge clk);
-    model.update(take);
+    begin
+      int prior_stream[NUM_PRIOS];
+      foreach (prior_stream[q]) prior_stream[q] = model.stream[q];
+      model.update(take);
+      foreach (prior_stream[q]) if (prior_stream[q] != model.stream[q]) stream_changes++;
+    end
     cycles++;
+
+    // frames selected and ended in this cycle
+    if (take) begin
+      outstanding[sel_prio][int'(sel_stream)]++;
+      stream_selections[int'(sel_stream)]++;
+      if (sel_strict) strict_selections++;
+    end
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      for (int st = 0; st < NUM_STREAMS; st++) begin
+        if (outstanding[q][st] != 0 && !(st == 1 && preempt_stall) && $urandom_range(
+                99
+            ) < end_percent) begin
+          outstanding[q][st]--;
+        end
+      end
+    end
+
     if (take) begin
       selections++;
       taken_prios.push_back(int'(sel_prio));
@@ -285,6 +387,12 @@ module tb_sched
       if (backlog[sel_prio] > 0) backlog[sel_prio]--;
     end
     #1;
+
+    // busy bits registered in the engine
+    queue_busy = busy_next;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      for (int st = 0; st < NUM_STREAMS; st++) busy_next[q][st] = (outstanding[q][st] != 0);
+    end
 
     // heads, frame counts and controls for the next cycle; a head lags a pop by up to gap_max
     for (int q = 0; q < NUM_PRIOS; q++) begin
@@ -308,7 +416,8 @@ module tb_sched
         pause[q] = ~pause[q];
       end
     end
-    lookahead_ok = ($urandom_range(99) < lookahead_percent);
+    lookahead_ok[0] = ($urandom_range(99) < lookahead_percent);
+    lookahead_ok[1] = ($urandom_range(99) < lookahead_percent) && !preempt_stall;
   endtask
 
   task automatic clear_counts();
@@ -319,6 +428,10 @@ module tb_sched
     cycles = 0;
     selections = 0;
     taken_prios.delete();
+    stream_selections = '{default: 0};
+    strict_selections = 0;
+    stream_changes = 0;
+    wait_cycles = 0;
   endtask
 
   // every queue backlogged for good, heads present unless dropped at random
@@ -357,15 +470,18 @@ module tb_sched
     end
   endfunction
 
-  // byte shares against the quanta
-  function automatic void check_byte_shares(string what, int quanta[NUM_PRIOS]);
+  // byte shares against the quanta, among the queues of a set
+  function automatic void check_byte_shares(string what, int quanta[NUM_PRIOS],
+                                            bit [NUM_PRIOS-1:0] set = '1);
     longint total = 0;
     longint quantum_sum = 0;
     foreach (quanta[q]) begin
+      if (!set[q]) continue;
       total += served_bytes[q];
       quantum_sum += quanta[q];
     end
     for (int q = 0; q < NUM_PRIOS; q++) begin
+      if (!set[q]) continue;
       check_share(what, q, real'(served_bytes[q]) / real'(total),
                   real'(quanta[q]) / real'(quantum_sum));
     end
@@ -414,18 +530,172 @@ module tb_sched
     end
   endtask
 
+  task automatic report();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
+  function automatic void stream_counts(string what);
+    $display(
+        "%s: %0d express and %0d preemptable selections (%0d strict) in %0d cycles, %0d stream changes, %0d queue-cycles waiting for a change",
+        what, stream_selections[0], stream_selections[1], strict_selections, cycles,
+        stream_changes, wait_cycles);
+  endfunction
+
+  // priorities 0 to 3 preemptable, 4 to 7 express, every queue backlogged
+  task automatic preempt_shares(int quanta[NUM_PRIOS]);
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_cfg[q].strict  = 1'b0;
+      queue_cfg[q].quantum = QUANTUM_W'(quanta[q]);
+    end
+    port_cfg.preempt_active = 1'b1;
+    port_cfg.preempt_mask = 8'h0f;
+    end_percent = 20;
+    set_traffic(64, 2000, 85, 60, 0, 0);
+    repeat (200) step();
+    clear_counts();
+    repeat (40000) step();
+    stream_counts("stream shares");
+    if (PREEMPT_EN) begin
+      check_byte_shares("express byte share", quanta, 8'hf0);
+      check_byte_shares("preemptable byte share", quanta, 8'h0f);
+      if (stream_selections[1] == 0) begin
+        errors++;
+        $error("no preemptable selection");
+      end
+    end else begin
+      check_byte_shares("byte share", quanta);
+      if (stream_selections[1] != 0) begin
+        errors++;
+        $error("preemptable selections in a build without preemption");
+      end
+    end
+
+    // the same with head gaps and pause
+    set_traffic(64, 2000, 85, 60, 10, 20);
+    set_backlog(-1, 2, 0);
+    clear_counts();
+    repeat (5000) step();
+    stream_counts("stream shares with gaps and pause");
+  endtask
+
+  // the preemptable sink stops: its frames never end and its look-ahead stays closed, and the
+  // express queues keep their shares and their selections
+  task automatic preempt_stall_phase(int quanta[NUM_PRIOS]);
+    int express_before;
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_cfg[q].strict  = 1'b0;
+      queue_cfg[q].quantum = QUANTUM_W'(quanta[q]);
+    end
+    port_cfg.preempt_active = 1'b1;
+    port_cfg.preempt_mask = 8'h55;
+    end_percent = 20;
+    set_traffic(64, 2000, 85, 70, 0, 0);
+    repeat (500) step();
+    clear_counts();
+    repeat (10000) step();
+    stream_counts("before the stall");
+    express_before = stream_selections[0];
+
+    preempt_stall  = 1'b1;
+    repeat (200) step();
+    clear_counts();
+    repeat (20000) step();
+    stream_counts("preemptable sink stalled");
+    check_byte_shares("express byte share, preemptable sink stalled", quanta, 8'haa);
+    if (PREEMPT_EN && stream_selections[1] != 0) begin
+      errors++;
+      $error("preemptable selections while its look-ahead is closed");
+    end
+    // express is served as often as before, since it never waited for the preemptable stream
+    if (PREEMPT_EN && real'(stream_selections[0]) < 1.9 * real'(express_before)) begin
+      errors++;
+      $error("express selections fell while the preemptable sink was stalled");
+    end
+    preempt_stall = 1'b0;
+    repeat (2000) step();
+  endtask
+
+  // masks, the active bit and strict bits changed at random while frames are held on either
+  // stream; the model follows the rules and every selection is checked against it
+  task automatic preempt_switch();
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_cfg[q].quantum = QUANTUM_W'($urandom_range(4000, 64));
+    end
+    set_traffic(64, 1518, 80, 70, 10, 20);
+    set_backlog(-1, 2, 0);
+    clear_counts();
+    for (int i = 0; i < 30000; i++) begin
+      if (i % 97 == 0) begin
+        port_cfg.preempt_mask = NUM_PRIOS'($urandom);
+        port_cfg.preempt_active = ($urandom_range(3) != 0);
+        end_percent = $urandom_range(30, 2);
+      end
+      if (i % 331 == 0) begin
+        for (int q = 0; q < NUM_PRIOS; q++) queue_cfg[q].strict = ($urandom_range(4) == 0);
+      end
+      if (i % 1009 == 0) preempt_stall = ($urandom_range(3) == 0);
+      if (i == 15000) set_backlog(2, 3, 40);
+      step();
+    end
+    preempt_stall = 1'b0;
+    stream_counts("stream changes");
+    if (PREEMPT_EN && (stream_changes < 50 || wait_cycles == 0 || stream_selections[1] == 0)) begin
+      errors++;
+      $error("too few stream changes or waits to check the rule");
+    end
+    if (!PREEMPT_EN && (stream_changes != 0 || stream_selections[1] != 0)) begin
+      errors++;
+      $error("a queue left the express stream in a build without preemption");
+    end
+  endtask
+
+  // every priority masked, the upper three strict: those stay on express and go first
+  task automatic preempt_strict();
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      queue_cfg[q].strict  = (q >= 5);
+      queue_cfg[q].quantum = QUANTUM_W'(1500 + 300 * q);
+    end
+    port_cfg.preempt_active = 1'b1;
+    port_cfg.preempt_mask = '1;
+    end_percent = 15;
+    check_strict = 1'b1;
+    set_traffic(64, 1518, 75, 70, 20, 20);
+    set_backlog(-1, 2, 0);
+    clear_counts();
+    for (int i = 0; i < 20000; i++) begin
+      if (i == 10000) set_backlog(2, 2, 40);
+      step();
+    end
+    check_strict = 1'b0;
+    stream_counts("strict on express");
+    if (strict_selections == 0 || (PREEMPT_EN && stream_selections[1] == 0)) begin
+      errors++;
+      $error("no strict or no preemptable selection to check");
+    end
+  endtask
+
   initial begin
     int quanta[NUM_PRIOS];
     longint total;
 
     quanta = '{1500, 3000, 4500, 6000, 2000, 2500, 9000, 1024};
 
-    model = new(SHAPER_EN);
+    model = new(SHAPER_EN, PREEMPT_EN);
     errors = 0;
     check_strict = 1'b0;
     rst_n = 1'b0;
     sel_ready = 1'b0;
-    lookahead_ok = 1'b1;
+    lookahead_ok = '1;
+    queue_busy = '0;
+    busy_next = '0;
+    outstanding = '{default: '{default: 0}};
+    end_percent = 100;
+    preempt_stall = 1'b0;
     port_enable = 1'b1;
     queue_enable = '1;
     head_valid = '0;
@@ -440,6 +710,22 @@ module tb_sched
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     model.reset();
+
+    if ($test$plusargs("PREEMPT_SHARES")) preempt_shares(quanta);
+    if ($test$plusargs("PREEMPT_STALL")) preempt_stall_phase(quanta);
+    if ($test$plusargs("PREEMPT_SWITCH")) preempt_switch();
+    if ($test$plusargs("PREEMPT_STRICT")) preempt_strict();
+    if ($test$plusargs(
+            "PREEMPT_SHARES"
+        ) || $test$plusargs(
+            "PREEMPT_STALL"
+        ) || $test$plusargs(
+            "PREEMPT_SWITCH"
+        ) || $test$plusargs(
+            "PREEMPT_STRICT"
+        )) begin
+      report();
+    end
 
     // strict priority with pause, disables and random quanta
     for (int q = 0; q < NUM_PRIOS; q++) begin
@@ -555,12 +841,7 @@ module tb_sched
       end
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    report();
   end
 
 endmodule
