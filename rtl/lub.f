@@ -50,4 +50,5 @@ lub_tx_egress.sv
 lub_tx_engine.sv
 lub_tx_port.sv
 lub_tx_selq.sv
+lub_tx_stream.sv
 lub_top.sv

@@ -33,6 +33,8 @@ module lub_tx_egress
     input  logic                   m_tready_i,
     // events
     output logic                   beat_o,
+    output logic                   end_o,
+    output logic [     PRIO_W-1:0] end_prio_o,
     output logic                   boundary_o,
     output logic                   txf_valid_o,
     output logic [FRAME_LEN_W-1:0] txf_len_o,
@@ -285,6 +287,8 @@ module lub_tx_egress
   assign frame_start = cur_first_q && (beat_q == '0);
   assign m_tuser_o = frame_start ? res_time_q : '0;
   assign beat_o = accept;
+  assign end_o = accept && m_tlast_o;
+  assign end_prio_o = cur_prio_q;
 
   // wire boundary and frame events
   always_ff @(posedge clk_i or negedge rst_ni) begin

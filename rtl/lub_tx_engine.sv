@@ -5,25 +5,30 @@ module lub_tx_engine
 #(
     parameter int unsigned NUM_OUT = NUM_DU,
     parameter int unsigned PORT_BASE = NUM_RU,
+    parameter bit PREEMPT_EN = 1'b1,
+    localparam int unsigned STREAMS = PREEMPT_EN ? NUM_STREAMS : 1,
+    localparam int unsigned NUM_REQ = NUM_OUT * STREAMS,
     localparam int unsigned OUT_W = (NUM_OUT > 1) ? $clog2(NUM_OUT) : 1
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    // next cell read of each port
-    input  logic         [NUM_OUT-1:0]             req_valid_i,
-    input  logic         [NUM_OUT-1:0]             req_lossless_i,
-    input  lub_ptr_t     [NUM_OUT-1:0]             req_ptr_i,
-    input  logic         [NUM_OUT-1:0]             req_last_i,
-    input  lub_acct_t    [NUM_OUT-1:0]             req_acct_i,
-    input  logic         [NUM_OUT-1:0]             req_mcast_i,
-    input  logic         [NUM_OUT-1:0][NUM_RU-1:0] req_members_i,
-    input  lub_budget_e  [NUM_OUT-1:0]             req_last_budget_i,
-    output logic         [NUM_OUT-1:0]             grant_o,
+    // next cell read of each stream, the streams of a port side by side
+    input  logic         [NUM_REQ-1:0]             req_valid_i,
+    input  logic         [NUM_REQ-1:0]             req_lossless_i,
+    input  lub_ptr_t     [NUM_REQ-1:0]             req_ptr_i,
+    input  logic         [NUM_REQ-1:0]             req_last_i,
+    input  lub_acct_t    [NUM_REQ-1:0]             req_acct_i,
+    input  logic         [NUM_REQ-1:0]             req_mcast_i,
+    input  logic         [NUM_REQ-1:0][NUM_RU-1:0] req_members_i,
+    input  lub_budget_e  [NUM_REQ-1:0]             req_last_budget_i,
+    output logic         [NUM_REQ-1:0]             grant_o,
+    // ports with a read granted and not yet reported for release
+    output logic         [NUM_OUT-1:0]             reading_o,
     // chain reads, data one cycle later
     output logic                                   chain_rd_valid_o,
     output lub_ptr_t                               chain_rd_ptr_o,
     input  lub_chain_t                             chain_rd_data_i,
-    output logic         [NUM_OUT-1:0]             chain_valid_o,
+    output logic         [NUM_REQ-1:0]             chain_valid_o,
     output lub_ptr_t                               chain_next_o,
     // buffer reads
     output logic                                   rd_valid_o,
@@ -33,7 +38,7 @@ module lub_tx_engine
     input  logic                                   rd_ready_i,
     input  logic                                   rdata_valid_i,
     input  lub_port_t                              rdata_tag_i,
-    output logic         [NUM_OUT-1:0]             cell_valid_o,
+    output logic         [NUM_REQ-1:0]             cell_valid_o,
     // cells read, for release
     output logic                                   rel_valid_o,
     output lub_release_t                           rel_o,
@@ -42,40 +47,61 @@ module lub_tx_engine
 
   // accepted reads whose data has not returned, at the buffer's longest latency
   localparam int unsigned MAX_IN_FLIGHT = 3;
+  localparam int unsigned REQ_W = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1;
+  localparam int unsigned STREAM_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
 
-  logic        [NUM_OUT-1:0] lossless_req;
-  logic        [NUM_OUT-1:0] arb_req;
-  logic        [NUM_OUT-1:0] gnt;
-  logic        [  OUT_W-1:0] gnt_idx;
-  logic                      gnt_valid;
-  logic                      slot_free;
-  logic                      accept;
-  lub_budget_e               budget;
+  logic        [ NUM_REQ-1:0] express;
+  logic        [ NUM_REQ-1:0] lossless_req;
+  logic        [ NUM_REQ-1:0] arb_req;
+  logic        [ NUM_REQ-1:0] gnt;
+  logic        [   REQ_W-1:0] gnt_idx;
+  logic                       gnt_valid;
+  logic                       slot_free;
+  logic                       accept;
+  lub_budget_e                budget;
 
   // read register, presented to the buffer until accepted
-  logic                      rd_valid_q;
-  lub_ptr_t                  rd_ptr_q;
-  logic        [  OUT_W-1:0] rd_port_q;
-  logic                      rd_lossless_q;
-  logic                      rd_last_q;
-  lub_acct_t                 rd_acct_q;
-  logic                      rd_mcast_q;
-  logic        [ NUM_RU-1:0] rd_members_q;
-  lub_budget_e               rd_budget_q;
-  logic                      rd_fresh_q;
+  logic                       rd_valid_q;
+  lub_ptr_t                   rd_ptr_q;
+  logic        [   REQ_W-1:0] rd_req_q;
+  logic        [   OUT_W-1:0] rd_port;
+  logic        [   OUT_W-1:0] rel_port_q;
+  logic                       rd_lossless_q;
+  logic                       rd_last_q;
+  lub_acct_t                  rd_acct_q;
+  logic                       rd_mcast_q;
+  logic        [  NUM_RU-1:0] rd_members_q;
+  lub_budget_e                rd_budget_q;
+  logic                       rd_fresh_q;
 
-  logic                      chain_pending_q;
-  logic        [  OUT_W-1:0] chain_port_q;
-  logic        [        2:0] in_flight_q;
-  logic        [  OUT_W-1:0] rdata_port;
+  logic                       chain_pending_q;
+  logic        [   REQ_W-1:0] chain_req_q;
+  logic        [         2:0] in_flight_q;
+  logic        [   OUT_W-1:0] rdata_port;
+  logic        [STREAM_W-1:0] rdata_stream;
 
-  // lossless first, round robin among the ports otherwise
+  // the port and stream of a requester
+  function automatic logic [OUT_W-1:0] req_port(logic [REQ_W-1:0] idx);
+    return OUT_W'(32'(idx) / STREAMS);
+  endfunction
+
+  function automatic logic [STREAM_W-1:0] req_stream(logic [REQ_W-1:0] idx);
+    return STREAM_W'(32'(idx) % STREAMS);
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      express[r] = (r % STREAMS == int'(STREAM_EXPRESS));
+    end
+  end
+
+  // lossless express first, round robin among the streams otherwise
   assign slot_free = !rd_valid_q || rd_ready_i;
-  assign lossless_req = req_valid_i & req_lossless_i;
+  assign lossless_req = req_valid_i & req_lossless_i & express;
   assign arb_req = !slot_free ? '0 : (lossless_req != '0) ? lossless_req : req_valid_i;
 
   lub_rr_arb #(
-      .N(NUM_OUT)
+      .N(NUM_REQ)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -95,16 +121,16 @@ module lub_tx_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_pending_q <= 1'b0;
-      chain_port_q    <= '0;
+      chain_req_q     <= '0;
     end else begin
       chain_pending_q <= chain_rd_valid_o;
-      chain_port_q    <= gnt_idx;
+      chain_req_q     <= gnt_idx;
     end
   end
 
   always_comb begin
-    for (int p = 0; p < NUM_OUT; p++) begin
-      chain_valid_o[p] = chain_pending_q && (chain_port_q == OUT_W'(p));
+    for (int r = 0; r < NUM_REQ; r++) begin
+      chain_valid_o[r] = chain_pending_q && (chain_req_q == REQ_W'(r));
     end
   end
 
@@ -118,7 +144,7 @@ module lub_tx_engine
     if (!rst_ni) begin
       rd_valid_q    <= 1'b0;
       rd_ptr_q      <= '0;
-      rd_port_q     <= '0;
+      rd_req_q      <= '0;
       rd_lossless_q <= 1'b0;
       rd_last_q     <= 1'b0;
       rd_acct_q     <= '0;
@@ -129,7 +155,7 @@ module lub_tx_engine
     end else if (gnt_valid) begin
       rd_valid_q    <= 1'b1;
       rd_ptr_q      <= req_ptr_i[gnt_idx];
-      rd_port_q     <= gnt_idx;
+      rd_req_q      <= gnt_idx;
       rd_lossless_q <= req_lossless_i[gnt_idx];
       rd_last_q     <= req_last_i[gnt_idx];
       rd_acct_q     <= req_acct_i[gnt_idx];
@@ -149,7 +175,8 @@ module lub_tx_engine
   assign rd_valid_o = rd_valid_q;
   assign rd_ptr_o = rd_ptr_q;
   assign rd_lossless_o = rd_lossless_q;
-  assign rd_tag_o = lub_port_t'(PORT_BASE + 32'(rd_port_q));
+  assign rd_port = req_port(rd_req_q);
+  assign rd_tag_o = lub_port_t'(PORT_BASE + 32'(rd_port));
 
   // release report of each accepted read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,9 +184,11 @@ module lub_tx_engine
       rel_valid_o   <= 1'b0;
       rel_o         <= '0;
       rel_members_o <= '0;
+      rel_port_q    <= '0;
     end else begin
       rel_valid_o <= accept;
       if (accept) begin
+        rel_port_q   <= rd_port;
         rel_o.ptr    <= rd_ptr_q;
         rel_o.budget <= budget;
         rel_o.acct   <= rd_acct_q;
@@ -170,12 +199,53 @@ module lub_tx_engine
     end
   end
 
-  // read data to its port
-  assign rdata_port = OUT_W'(rdata_tag_i - lub_port_t'(PORT_BASE));
-
   always_comb begin
     for (int p = 0; p < NUM_OUT; p++) begin
-      cell_valid_o[p] = rdata_valid_i && (rdata_port == OUT_W'(p));
+      reading_o[p] = (rd_valid_q && (rd_port == OUT_W'(p))) || (rel_valid_o && (rel_port_q == OUT_W'(
+          p)));
+    end
+  end
+
+  // read data to its stream; the data carries only the port, and the reads of a direction return
+  // in order, so the stream of each accepted read is kept in order here
+  assign rdata_port = OUT_W'(rdata_tag_i - lub_port_t'(PORT_BASE));
+
+  if (PREEMPT_EN) begin : g_streams
+    logic [STREAM_W+OUT_W-1:0] flight_head;
+    logic                      flight_empty;
+    logic                      flight_full;
+
+    lub_fifo #(
+        .DEPTH(MAX_IN_FLIGHT + 1),
+        .WIDTH(STREAM_W + OUT_W)
+    ) u_flight (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .push_i     (accept),
+        .push_data_i({req_stream(rd_req_q), rd_port}),
+        .full_o     (flight_full),
+        .pop_i      (rdata_valid_i),
+        .pop_data_o (flight_head),
+        .empty_o    (flight_empty),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign rdata_stream = flight_head[STREAM_W+OUT_W-1:OUT_W];
+
+    `LUB_ASSERT(FlightNoPushWhenFull, accept |-> !flight_full)
+    `LUB_ASSERT(FlightNoPopWhenEmpty, rdata_valid_i |-> !flight_empty)
+    `LUB_ASSERT(FlightPortMatchesTag, rdata_valid_i |-> (flight_head[OUT_W-1:0] == rdata_port))
+  end else begin : g_express
+    assign rdata_stream = '0;
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      cell_valid_o[r] = rdata_valid_i && (rdata_port == req_port(REQ_W'(r))) &&
+          (rdata_stream == req_stream(REQ_W'(r)));
     end
   end
 
@@ -188,9 +258,11 @@ module lub_tx_engine
   end
 
   `LUB_ASSERT(ReadHeldUntilAccepted, rd_valid_q && !rd_ready_i |=> rd_valid_q && $stable
-                                     ({rd_ptr_q, rd_port_q, rd_lossless_q}))
+                                     ({rd_ptr_q, rd_req_q, rd_lossless_q}))
   `LUB_ASSERT(OneGrant, $onehot0(gnt))
-  `LUB_ASSERT(LosslessFirst, gnt_valid && !req_lossless_i[gnt_idx] |-> (lossless_req == '0))
+  `LUB_ASSERT(OneCellReadPerCycle, $onehot0(cell_valid_o))
+  `LUB_ASSERT(LosslessFirst,
+              gnt_valid && !(req_lossless_i[gnt_idx] && express[gnt_idx]) |-> (lossless_req == '0))
   `LUB_ASSERT(GrantOnRequest, (gnt & ~req_valid_i) == '0)
   `LUB_ASSERT(DataWasRead, rdata_valid_i |-> (in_flight_q != '0))
   `LUB_ASSERT(InFlightBounded, 32'(in_flight_q) <= MAX_IN_FLIGHT)

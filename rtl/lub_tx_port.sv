@@ -6,150 +6,120 @@ module lub_tx_port
     parameter int unsigned DATA_W = DU_DATA_W,
     parameter int unsigned FIFO_CELLS = 8,
     parameter int unsigned LOOKAHEAD_BEATS = 8,
+    parameter bit PREEMPT_EN = 1'b1,
+    localparam int unsigned STREAMS = PREEMPT_EN ? NUM_STREAMS : 1,
     localparam int unsigned KEEP_W = DATA_W / 8
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          init_done_i,
-    input  logic        [       TS_W-1:0] now_i,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           init_done_i,
+    input  logic        [       TS_W-1:0]                  now_i,
     // selections
-    input  logic                          push_i,
-    input  logic                          push_strict_i,
-    input  logic        [     PRIO_W-1:0] push_prio_i,
-    input  lub_frame_t                    push_frame_i,
-    output logic        [  NUM_PRIOS-1:0] room_o,
-    output logic                          lookahead_ok_o,
+    input  logic                                           push_i,
+    input  logic                                           push_strict_i,
+    input  lub_stream_e                                    push_stream_i,
+    input  logic        [     PRIO_W-1:0]                  push_prio_i,
+    input  lub_frame_t                                     push_frame_i,
+    output logic        [  NUM_PRIOS-1:0]                  room_o,
+    output logic        [NUM_STREAMS-1:0]                  lookahead_ok_o,
+    output logic        [  NUM_PRIOS-1:0][NUM_STREAMS-1:0] queue_busy_o,
+    output logic                                           active_o,
     // port controls
-    input  logic        [  NUM_PRIOS-1:0] pause_i,
-    input  logic                          port_enable_i,
-    input  logic                          flush_i,
-    input  logic        [     PRIO_W-1:0] flush_prio_i,
-    // next cell read of this port
-    output logic                          req_valid_o,
-    output logic                          req_lossless_o,
-    output lub_ptr_t                      req_ptr_o,
-    output logic                          req_last_o,
-    output lub_acct_t                     req_acct_o,
-    output logic                          req_mcast_o,
-    output logic        [     NUM_RU-1:0] req_members_o,
-    output lub_budget_e                   req_last_budget_o,
-    input  logic                          grant_i,
-    input  logic                          chain_valid_i,
-    input  lub_ptr_t                      chain_next_i,
+    input  logic        [  NUM_PRIOS-1:0]                  pause_i,
+    input  logic                                           port_enable_i,
+    input  logic                                           flush_i,
+    input  logic        [     PRIO_W-1:0]                  flush_prio_i,
+    // next cell read of each stream
+    output logic        [    STREAMS-1:0]                  req_valid_o,
+    output logic        [    STREAMS-1:0]                  req_lossless_o,
+    output lub_ptr_t    [    STREAMS-1:0]                  req_ptr_o,
+    output logic        [    STREAMS-1:0]                  req_last_o,
+    output lub_acct_t   [    STREAMS-1:0]                  req_acct_o,
+    output logic        [    STREAMS-1:0]                  req_mcast_o,
+    output logic        [    STREAMS-1:0][     NUM_RU-1:0] req_members_o,
+    output lub_budget_e [    STREAMS-1:0]                  req_last_budget_o,
+    input  logic        [    STREAMS-1:0]                  grant_i,
+    input  logic        [    STREAMS-1:0]                  chain_valid_i,
+    input  lub_ptr_t                                       chain_next_i,
     // frames returned unsent
-    output logic                          ret_req_o,
-    output lub_frame_t                    ret_frame_o,
-    input  logic                          ret_grant_i,
-    output logic        [     PRIO_W-1:0] ret_prio_o,
-    // frame started
-    output logic                          start_o,
-    output logic        [     PRIO_W-1:0] start_prio_o,
+    output logic                                           ret_req_o,
+    output lub_frame_t                                     ret_frame_o,
+    input  logic                                           ret_grant_i,
+    output logic        [     PRIO_W-1:0]                  ret_prio_o,
+    // frames ended on the wire
+    output logic        [  NUM_PRIOS-1:0]                  ended_o,
     // read data
-    input  logic                          cell_valid_i,
-    input  logic        [     CELL_W-1:0] cell_data_i,
-    // egress stream and events
-    output logic        [     DATA_W-1:0] m_tdata_o,
-    output logic        [     KEEP_W-1:0] m_tkeep_o,
-    output logic                          m_tlast_o,
-    output logic        [ RES_TIME_W-1:0] m_tuser_o,
-    output logic                          m_tvalid_o,
-    input  logic                          m_tready_i,
-    output logic                          boundary_o,
-    output logic                          txf_valid_o,
-    output logic        [FRAME_LEN_W-1:0] txf_len_o,
-    output logic        [     PRIO_W-1:0] txf_prio_o,
-    output logic        [     PRIO_W-1:0] txf_cls_o,
-    output logic        [ RES_TIME_W-1:0] txf_res_time_o
+    input  logic        [    STREAMS-1:0]                  cell_valid_i,
+    input  logic        [     CELL_W-1:0]                  cell_data_i,
+    // egress streams and events
+    output logic        [NUM_STREAMS-1:0][     DATA_W-1:0] tdata_o,
+    output logic        [NUM_STREAMS-1:0][     KEEP_W-1:0] tkeep_o,
+    output logic        [NUM_STREAMS-1:0]                  tlast_o,
+    output logic        [NUM_STREAMS-1:0][ RES_TIME_W-1:0] tuser_o,
+    output logic        [NUM_STREAMS-1:0]                  tvalid_o,
+    // the preemptable ready is not read in a build without preemption
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [NUM_STREAMS-1:0]                  tready_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                           boundary_o,
+    output logic        [NUM_STREAMS-1:0]                  txf_valid_o,
+    output logic        [NUM_STREAMS-1:0][FRAME_LEN_W-1:0] txf_len_o,
+    output logic        [NUM_STREAMS-1:0][     PRIO_W-1:0] txf_prio_o,
+    output logic        [NUM_STREAMS-1:0][     PRIO_W-1:0] txf_cls_o,
+    output logic        [NUM_STREAMS-1:0][ RES_TIME_W-1:0] txf_res_time_o
 );
 
-  localparam int unsigned KEEP_IDX_W = $clog2(KEEP_W);
   localparam int unsigned CELL_IDX_W = $clog2(CELL_BYTES);
-  // beats of a queue's selected frames, or of the started and unsent frames of the port
-  localparam int unsigned PEND_W = 16;
+  localparam int unsigned KEEP_IDX_W = $clog2(KEEP_W);
   localparam int unsigned CAP_W = $clog2(LOOKAHEAD_BEATS + 1);
-  localparam int unsigned LOOK_W = $clog2((NUM_PRIOS + 1) * LOOKAHEAD_BEATS + 1);
+  // frames of a queue started on a stream and not ended: those in the egress FIFO, the one being
+  // unpacked and the one being read
+  localparam int unsigned OPEN_W = $clog2(FIFO_CELLS + 3);
 
-  typedef logic [PEND_W-1:0] pend_t;
+  typedef logic [15:0] beats_t;
 
-  logic        [    NUM_PRIOS-1:0]          push;
-  logic        [    NUM_PRIOS-1:0]          full;
-  logic        [    NUM_PRIOS-1:0]          head_valid;
-  lub_frame_t  [    NUM_PRIOS-1:0]          head_frame;
-  logic        [    NUM_PRIOS-1:0]          head_strict;
-  logic        [    NUM_PRIOS-1:0]          head_marked;
-  logic        [    NUM_PRIOS-1:0]          pop;
-  logic        [    NUM_PRIOS-1:0][CAP_W:0] queue_beats;
-  logic        [    NUM_PRIOS-1:0]          head_single;
-  logic        [    NUM_PRIOS-1:0]          head_lossless;
-  logic        [    NUM_PRIOS-1:0]          go;
-  logic        [    NUM_PRIOS-1:0]          back;
-  logic        [    NUM_PRIOS-1:0]          strict_go;
-  logic        [    NUM_PRIOS-1:0]          other_go;
-  logic        [    NUM_PRIOS-1:0]          strict_pick;
-  logic        [    NUM_PRIOS-1:0]          other_pick;
-  logic        [    NUM_PRIOS-1:0]          start_pick;
-  logic        [    NUM_PRIOS-1:0]          ret_pick;
-  logic        [       PRIO_W-1:0]          strict_idx;
-  logic        [       PRIO_W-1:0]          other_idx;
-  logic                                     strict_any;
-  logic                                     other_any;
-  logic        [       PRIO_W-1:0]          start_idx;
-  logic        [       PRIO_W-1:0]          ret_idx;
-  lub_frame_t                               start_frame;
-  logic        [       PRIO_W-1:0]          start_prio;
-  logic        [FRAME_CELLS_W-1:0]          start_cells;
-  logic                                     start_single;
-  logic                                     start_lossless;
-  logic                                     start_ok;
-  logic                                     start;
-  logic                                     next_ok;
-  logic                                     egress_full;
-  logic                                     beat;
-  logic        [        CAP_W-1:0]          push_beats;
-  pend_t                                    run_q;
-  pend_t                                    start_beats;
-  logic        [       LOOK_W-1:0]          ahead;
-  logic                                     ahead_ok_q;
-  logic                                     pushed_q;
-  logic        [    NUM_PRIOS-1:0]          paused_q;
-
-  // frame being read
-  logic                                     active_q;
-  logic                                     wait_q;
-  lub_ptr_t                                 ptr_q;
-  logic        [FRAME_CELLS_W-1:0]          left_q;
-  logic        [  FRAME_LEN_W-1:0]          len_q;
-  logic        [         TS_W-1:0]          ts_q;
-  logic        [       PRIO_W-1:0]          prio_q;
-  lub_acct_t                                acct_q;
-  logic                                     mcast_q;
-  logic        [       NUM_RU-1:0]          members_q;
-  lub_budget_e                              last_budget_q;
-  logic        [  CELL_BYTE_W-1:0]          last_bytes_q;
+  logic        [NUM_PRIOS-1:0]                  push;
+  logic        [NUM_PRIOS-1:0]                  full;
+  logic        [NUM_PRIOS-1:0]                  head_valid;
+  lub_frame_t  [NUM_PRIOS-1:0]                  head_frame;
+  logic        [NUM_PRIOS-1:0]                  head_strict;
+  logic        [NUM_PRIOS-1:0]                  head_marked;
+  lub_stream_e [NUM_PRIOS-1:0]                  head_stream;
+  logic        [NUM_PRIOS-1:0][NUM_STREAMS-1:0] held;
+  logic        [NUM_PRIOS-1:0]                  pop;
+  logic        [NUM_PRIOS-1:0][        CAP_W:0] queue_beats;
+  logic        [NUM_PRIOS-1:0]                  go;
+  logic        [NUM_PRIOS-1:0]                  back;
+  logic        [NUM_PRIOS-1:0]                  ret_pick;
+  logic        [   PRIO_W-1:0]                  ret_idx;
+  logic        [    CAP_W-1:0]                  push_beats;
+  logic        [  STREAMS-1:0]                  start;
+  logic        [  STREAMS-1:0][  NUM_PRIOS-1:0] start_pick;
+  logic        [  STREAMS-1:0]                  active;
+  // the preemptable stream's boundary is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  STREAMS-1:0]                  boundary;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  STREAMS-1:0]                  ended;
+  logic        [  STREAMS-1:0][     PRIO_W-1:0] ended_prio;
+  logic        [NUM_PRIOS-1:0][NUM_STREAMS-1:0] open;
+  logic        [NUM_PRIOS-1:0][NUM_STREAMS-1:0] busy_q;
 
   function automatic logic [FRAME_CELLS_W-1:0] frame_cells(logic [FRAME_LEN_W-1:0] len);
     return FRAME_CELLS_W'((len + FRAME_LEN_W'(CELL_BYTES - 1)) >> CELL_IDX_W);
   endfunction
 
-  function automatic logic [CELL_BYTE_W-1:0] last_cell_bytes(logic [FRAME_LEN_W-1:0] len);
-    return CELL_BYTE_W'((len - 1'b1) & FRAME_LEN_W'(CELL_BYTES - 1)) + 1'b1;
+  function automatic logic [CAP_W-1:0] capped_beats(beats_t beats);
+    return (beats > beats_t'(LOOKAHEAD_BEATS)) ? CAP_W'(LOOKAHEAD_BEATS) : CAP_W'(beats);
   endfunction
 
-  function automatic pend_t frame_beats(logic [FRAME_LEN_W-1:0] len);
-    return (pend_t'(len) + pend_t'(KEEP_W - 1)) >> KEEP_IDX_W;
-  endfunction
-
-  function automatic logic [CAP_W-1:0] capped(pend_t beats);
-    return (beats > pend_t'(LOOKAHEAD_BEATS)) ? CAP_W'(LOOKAHEAD_BEATS) : CAP_W'(beats);
-  endfunction
-
-  function automatic logic [CAP_W-1:0] capped_sum(logic [CAP_W:0] beats);
-    return (beats > (CAP_W + 1)'(LOOKAHEAD_BEATS)) ? CAP_W'(LOOKAHEAD_BEATS) : CAP_W'(beats);
+  function automatic beats_t length_beats(logic [FRAME_LEN_W-1:0] len);
+    return (beats_t'(len) + beats_t'(KEEP_W - 1)) >> KEEP_IDX_W;
   endfunction
 
   // selected frames, one queue per priority, so that a paused priority holds back only itself;
   // beats are kept capped at the look-ahead threshold, which is all the look-ahead needs
-  assign push_beats = capped(frame_beats(push_frame_i.desc.len));
+  assign push_beats = capped_beats(length_beats(push_frame_i.desc.len));
 
   for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_queue
     assign push[q] = push_i && (push_prio_i == PRIO_W'(q));
@@ -162,6 +132,7 @@ module lub_tx_port
         .push_i       (push[q]),
         .push_frame_i (push_frame_i),
         .push_strict_i(push_strict_i),
+        .push_stream_i(PREEMPT_EN ? push_stream_i : STREAM_EXPRESS),
         .push_beats_i (push_beats),
         .full_o       (full[q]),
         .mark_i       (flush_i && (flush_prio_i == PRIO_W'(q))),
@@ -169,12 +140,11 @@ module lub_tx_port
         .head_frame_o (head_frame[q]),
         .head_strict_o(head_strict[q]),
         .head_marked_o(head_marked[q]),
+        .head_stream_o(head_stream[q]),
         .pop_i        (pop[q]),
-        .beats_o      (queue_beats[q])
+        .beats_o      (queue_beats[q]),
+        .streams_o    (held[q])
     );
-
-    assign head_single[q]   = (head_frame[q].desc.cells == FRAME_CELLS_W'(1));
-    assign head_lossless[q] = head_frame[q].desc.acct.lossless;
   end
 
   assign room_o = ~full;
@@ -182,49 +152,121 @@ module lub_tx_port
   // start and return checks
   assign go = head_valid & ~head_marked & ~pause_i & {NUM_PRIOS{port_enable_i}};
   assign back = head_valid & (head_marked | {NUM_PRIOS{!port_enable_i}});
-  assign strict_go = go & head_strict;
-  assign other_go = go & ~head_strict;
 
-  // strict frames first, highest priority first
-  always_comb begin
-    strict_pick = '0;
-    strict_idx  = '0;
-    for (int q = 0; q < NUM_PRIOS; q++) begin
-      if (strict_go[q]) begin
-        strict_pick = NUM_PRIOS'(1) << q;
-        strict_idx  = PRIO_W'(q);
+  // streams, each with its own cursor and egress FIFO
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    logic [NUM_PRIOS-1:0] on_stream;
+    logic [NUM_PRIOS-1:0] held_here;
+
+    always_comb begin
+      for (int q = 0; q < NUM_PRIOS; q++) begin
+        on_stream[q] = (head_stream[q] == lub_stream_e'(s));
+        held_here[q] = held[q][s];
       end
     end
+
+    lub_tx_stream #(
+        .DATA_W         (DATA_W),
+        .FIFO_CELLS     (FIFO_CELLS),
+        .LOOKAHEAD_BEATS(LOOKAHEAD_BEATS),
+        .STRICT_FIRST   (s == int'(STREAM_EXPRESS))
+    ) u_stream (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .init_done_i      (init_done_i),
+        .now_i            (now_i),
+        .go_i             (go & on_stream),
+        .head_frame_i     (head_frame),
+        .head_strict_i    (head_strict),
+        .held_i           (held_here),
+        .queue_beats_i    (queue_beats),
+        .pause_i          (pause_i),
+        .pushed_i         (push_i && (push_stream_i == lub_stream_e'(s))),
+        .lookahead_ok_o   (lookahead_ok_o[s]),
+        .start_o          (start[s]),
+        .start_pick_o     (start_pick[s]),
+        .active_o         (active[s]),
+        .req_valid_o      (req_valid_o[s]),
+        .req_lossless_o   (req_lossless_o[s]),
+        .req_ptr_o        (req_ptr_o[s]),
+        .req_last_o       (req_last_o[s]),
+        .req_acct_o       (req_acct_o[s]),
+        .req_mcast_o      (req_mcast_o[s]),
+        .req_members_o    (req_members_o[s]),
+        .req_last_budget_o(req_last_budget_o[s]),
+        .grant_i          (grant_i[s]),
+        .chain_valid_i    (chain_valid_i[s]),
+        .chain_next_i     (chain_next_i),
+        .cell_valid_i     (cell_valid_i[s]),
+        .cell_data_i      (cell_data_i),
+        .m_tdata_o        (tdata_o[s]),
+        .m_tkeep_o        (tkeep_o[s]),
+        .m_tlast_o        (tlast_o[s]),
+        .m_tuser_o        (tuser_o[s]),
+        .m_tvalid_o       (tvalid_o[s]),
+        .m_tready_i       (tready_i[s]),
+        .end_o            (ended[s]),
+        .end_prio_o       (ended_prio[s]),
+        .boundary_o       (boundary[s]),
+        .txf_valid_o      (txf_valid_o[s]),
+        .txf_len_o        (txf_len_o[s]),
+        .txf_prio_o       (txf_prio_o[s]),
+        .txf_cls_o        (txf_cls_o[s]),
+        .txf_res_time_o   (txf_res_time_o[s])
+    );
+
+    // frames of each queue started on this stream and not ended on the wire
+    for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_open
+      logic [OPEN_W-1:0] count_q;
+      logic              opened;
+      logic              closed;
+
+      assign opened = start[s] && start_pick[s][q];
+      assign closed = ended[s] && (ended_prio[s] == PRIO_W'(q));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          count_q <= '0;
+        end else begin
+          count_q <= count_q + OPEN_W'(opened) - OPEN_W'(closed);
+        end
+      end
+
+      assign open[q][s] = (count_q != '0);
+
+      `LUB_ASSERT(OpenNoUnderflow, closed |-> (count_q != '0) || opened)
+      `LUB_ASSERT(OpenNoOverflow, !(&count_q))
+    end
+
+    `LUB_ASSERT(StartAndReturnApart, start[s] && ret_grant_i |-> ((start_pick[s] & ret_pick) == '0))
   end
 
-  // other frames in turn, so that a selected frame is not passed indefinitely
-  lub_rr_arb #(
-      .N(NUM_PRIOS)
-  ) u_other_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (other_go),
-      .advance_i  (start && !strict_any),
-      .gnt_o      (other_pick),
-      .gnt_idx_o  (other_idx),
-      .gnt_valid_o(other_any)
-  );
+  if (PREEMPT_EN) begin : g_apart
+    `LUB_ASSERT(StartsApart,
+                start[STREAM_EXPRESS] && start[STREAM_PREEMPT] |-> ((start_pick[
+                STREAM_EXPRESS] & start_pick[STREAM_PREEMPT]) == '0))
+    `LUB_ASSERT(EndsApart,
+                ended[STREAM_EXPRESS] && ended[STREAM_PREEMPT] |-> (ended_prio[
+                STREAM_EXPRESS] != ended_prio[STREAM_PREEMPT]))
+  end
 
-  assign strict_any = (strict_go != '0);
-  assign start_pick = strict_any ? strict_pick : other_pick;
-  assign start_idx  = strict_any ? strict_idx : other_idx;
+  assign boundary_o = boundary[STREAM_EXPRESS];
 
-  // one-hot selects, with the flags that the read engine arbitrates on decoded per queue first
-  always_comb begin
-    start_frame    = '0;
-    start_single   = 1'b0;
-    start_lossless = 1'b0;
-    for (int q = 0; q < NUM_PRIOS; q++) begin
-      if (start_pick[q]) begin
-        start_frame    = start_frame | head_frame[q];
-        start_single   = start_single | head_single[q];
-        start_lossless = start_lossless | head_lossless[q];
-      end
+  if (!PREEMPT_EN) begin : g_no_preempt
+    assign lookahead_ok_o[STREAM_PREEMPT] = 1'b0;
+    assign tdata_o[STREAM_PREEMPT] = '0;
+    assign tkeep_o[STREAM_PREEMPT] = '0;
+    assign tlast_o[STREAM_PREEMPT] = 1'b0;
+    assign tuser_o[STREAM_PREEMPT] = '0;
+    assign tvalid_o[STREAM_PREEMPT] = 1'b0;
+    assign txf_valid_o[STREAM_PREEMPT] = 1'b0;
+    assign txf_len_o[STREAM_PREEMPT] = '0;
+    assign txf_prio_o[STREAM_PREEMPT] = '0;
+    assign txf_cls_o[STREAM_PREEMPT] = '0;
+    assign txf_res_time_o[STREAM_PREEMPT] = '0;
+
+    for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_open
+      assign open[q][STREAM_PREEMPT] = 1'b0;
     end
   end
 
@@ -240,157 +282,46 @@ module lub_tx_port
     end
   end
 
-  assign start_prio = start_idx;
-  assign start_cells = start_frame.desc.cells;
-  assign start_ok = !active_q && (strict_any || other_any);
-  assign next_ok = active_q && !wait_q;
-
-  assign ret_req_o = (back != '0);
+  assign ret_req_o   = (back != '0);
   assign ret_frame_o = head_frame[ret_idx];
-  assign ret_prio_o = ret_idx;
+  assign ret_prio_o  = ret_idx;
 
-  assign start = grant_i && !active_q;
-  assign start_o = start;
-  assign start_prio_o = start_prio;
-  assign pop = ({NUM_PRIOS{start}} & start_pick) | ({NUM_PRIOS{ret_grant_i}} & ret_pick);
-
-  // cell read request
-  assign req_valid_o = !egress_full && (next_ok || start_ok);
-  assign req_lossless_o = active_q ? acct_q.lossless : start_lossless;
-  assign req_ptr_o = active_q ? ptr_q : start_frame.first;
-  assign req_last_o = active_q ? (left_q == FRAME_CELLS_W'(1)) : start_single;
-  assign req_acct_o = active_q ? acct_q : start_frame.desc.acct;
-  assign req_mcast_o = active_q ? mcast_q : start_frame.desc.mcast;
-  assign req_members_o = active_q ? members_q : start_frame.desc.members;
-  assign req_last_budget_o = active_q ? last_budget_q : start_frame.desc.last_budget;
-
-  // cursor
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q      <= 1'b0;
-      wait_q        <= 1'b0;
-      ptr_q         <= '0;
-      left_q        <= '0;
-      len_q         <= '0;
-      ts_q          <= '0;
-      prio_q        <= '0;
-      acct_q        <= '0;
-      mcast_q       <= 1'b0;
-      members_q     <= '0;
-      last_budget_q <= BUDGET_NONE;
-      last_bytes_q  <= '0;
-    end else begin
-      if (start) begin
-        active_q      <= !req_last_o;
-        wait_q        <= !req_last_o;
-        left_q        <= start_cells - 1'b1;
-        len_q         <= start_frame.desc.len;
-        ts_q          <= start_frame.desc.ts;
-        prio_q        <= start_prio;
-        acct_q        <= start_frame.desc.acct;
-        mcast_q       <= start_frame.desc.mcast;
-        members_q     <= start_frame.desc.members;
-        last_budget_q <= start_frame.desc.last_budget;
-        last_bytes_q  <= last_cell_bytes(start_frame.desc.len);
-      end else if (grant_i) begin
-        active_q <= !req_last_o;
-        wait_q   <= !req_last_o;
-        left_q   <= left_q - 1'b1;
-      end
-      if (chain_valid_i) begin
-        ptr_q  <= chain_next_i;
-        wait_q <= 1'b0;
-      end
-    end
-  end
-
-  // beats still to send of the frames started, and of those selected whose priority is not paused
-  assign start_beats = start ? frame_beats(start_frame.desc.len) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= '0;
-    end else begin
-      run_q <= run_q + start_beats - pend_t'(beat);
-    end
-  end
-
-  // each term is cut at the threshold, which keeps the sum narrow and its comparison exact
   always_comb begin
-    ahead = LOOK_W'(capped(run_q));
-    for (int q = 0; q < NUM_PRIOS; q++) begin
-      if (!pause_i[q]) begin
-        ahead = ahead + LOOK_W'(capped_sum(queue_beats[q]));
+    pop = {NUM_PRIOS{ret_grant_i}} & ret_pick;
+    ended_o = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      pop = pop | ({NUM_PRIOS{start[s]}} & start_pick[s]);
+      for (int q = 0; q < NUM_PRIOS; q++) begin
+        ended_o[q] = ended_o[q] | (ended[s] && (ended_prio[s] == PRIO_W'(q)));
       end
     end
   end
 
-  // the sum is registered to keep it out of the selection path; a selection taken or a pause
-  // cleared since it was formed closes the look-ahead for the cycle, so it never opens early
+  assign active_o = (active != '0);
+
+  // registered, as the busy bits cross to the schedulers; the scheduler covers the cycle after
+  // a selection itself
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ahead_ok_q <= 1'b0;
-      pushed_q   <= 1'b0;
-      paused_q   <= '0;
+      busy_q <= '0;
     end else begin
-      ahead_ok_q <= (ahead < LOOK_W'(LOOKAHEAD_BEATS));
-      pushed_q   <= push_i;
-      paused_q   <= pause_i;
+      busy_q <= held | open;
     end
   end
 
-  assign lookahead_ok_o = ahead_ok_q && !pushed_q && ((paused_q & ~pause_i) == '0);
+  assign queue_busy_o = busy_q;
 
-  lub_tx_egress #(
-      .DATA_W    (DATA_W),
-      .FIFO_CELLS(FIFO_CELLS)
-  ) u_egress (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .init_done_i(init_done_i),
-      .now_i(now_i),
-      .issue_i(grant_i),
-      .issue_first_i(!active_q),
-      .issue_last_i(req_last_o),
-      .issue_bytes_i(req_last_o ? (active_q ? last_bytes_q : last_cell_bytes(
-          start_frame.desc.len
-      )) : CELL_BYTE_W'(CELL_BYTES)),
-      .issue_len_i(active_q ? len_q : start_frame.desc.len),
-      .issue_ts_i(active_q ? ts_q : start_frame.desc.ts),
-      .issue_prio_i(active_q ? prio_q : start_prio),
-      .issue_cls_i(active_q ? acct_q.cls : start_frame.desc.acct.cls),
-      .full_o(egress_full),
-      .cell_valid_i(cell_valid_i),
-      .cell_data_i(cell_data_i),
-      .m_tdata_o(m_tdata_o),
-      .m_tkeep_o(m_tkeep_o),
-      .m_tlast_o(m_tlast_o),
-      .m_tuser_o(m_tuser_o),
-      .m_tvalid_o(m_tvalid_o),
-      .m_tready_i(m_tready_i),
-      .beat_o(beat),
-      .boundary_o(boundary_o),
-      .txf_valid_o(txf_valid_o),
-      .txf_len_o(txf_len_o),
-      .txf_prio_o(txf_prio_o),
-      .txf_cls_o(txf_cls_o),
-      .txf_res_time_o(txf_res_time_o)
-  );
+  for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_rule
+    `LUB_ASSERT(OneStreamBusy, (held[q] | open[q]) != '1)
+  end
 
-  `LUB_ASSERT(GrantOnRequest, grant_i |-> req_valid_o)
-  `LUB_ASSERT(ChainWhileWaiting, chain_valid_i |-> active_q && wait_q)
-  `LUB_ASSERT(NoGrantWhileWaiting, grant_i |-> !wait_q)
   `LUB_ASSERT(ReturnOnRequest, ret_grant_i |-> ret_req_o)
-  `LUB_ASSERT(StartAndReturnApart, start && ret_grant_i |-> (start_pick != ret_pick))
-  `LUB_ASSERT(StartPicksOne, start |-> $onehot(start_pick & go))
-  `LUB_ASSERT(StrictStartsFirst, start && strict_any |-> head_strict[start_idx])
-  `LUB_ASSERT(NoStartWhilePaused, start |-> !pause_i[start_idx])
+  `LUB_ASSERT(StrictOnExpress, push_i && push_strict_i |-> (push_stream_i == STREAM_EXPRESS))
   `LUB_ASSERT(NoPushWhenFull, push_i |-> !full[push_prio_i])
   `LUB_ASSERT(
       LengthInRange,
       push_i |-> (push_frame_i.desc.len != '0) && (32'(push_frame_i.desc.len) <= MAX_FRAME_BYTES))
   `LUB_ASSERT(CellsMatchLength, push_i |-> (push_frame_i.desc.cells == frame_cells(
                                 push_frame_i.desc.len)))
-  `LUB_ASSERT(PendingNoWrap, run_q < (pend_t'(1) << (PEND_W - 1)))
 
 endmodule

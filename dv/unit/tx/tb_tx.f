@@ -5,6 +5,7 @@
 ../../../rtl/common/lub_ram_1r1w.sv
 ../../../rtl/lub_tx_selq.sv
 ../../../rtl/lub_tx_egress.sv
+../../../rtl/lub_tx_stream.sv
 ../../../rtl/lub_tx_port.sv
 ../../../rtl/lub_tx_engine.sv
 ../../../rtl/lub_tx.sv

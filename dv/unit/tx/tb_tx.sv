@@ -4,7 +4,8 @@ module tb_tx
     parameter int unsigned NUM_OUT = NUM_DU,
     parameter int unsigned DATA_W = DU_DATA_W,
     parameter int unsigned QUEUE_BASE = NUM_DL_QUEUES,
-    parameter int unsigned FIFO_CELLS = 8
+    parameter int unsigned FIFO_CELLS = 8,
+    parameter bit PREEMPT_EN = 1'b1
 );
 
   localparam int unsigned NQ = NUM_OUT * NUM_PRIOS;
@@ -27,6 +28,8 @@ module tb_tx
   // selection to first beat, and one cycle for each other copy selected ahead
   localparam int unsigned COPY_LIMIT = 8 + NUM_OUT - 1;
   localparam int unsigned COPY_ROUNDS = 40;
+  localparam int unsigned STALL_CYCLES = 4000;
+  localparam real STALL_LINE_SHARE = 0.95;
 
   class frame_c;
     int id;
@@ -35,6 +38,7 @@ module tb_tx
     int queue;
     int port;
     int prio;
+    int stream;
     int len;
     lub_frame_t head;
     lub_ptr_t ptrs[$];
@@ -62,57 +66,68 @@ module tb_tx
     logic [CELL_W-1:0] data;
   endclass
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic                                        init_done;
-  logic         [   TS_W-1:0]                  now;
-  logic         [NUM_OUT-1:0]                  sel_valid;
-  logic         [NUM_OUT-1:0][     PRIO_W-1:0] sel_prio;
-  logic         [NUM_OUT-1:0]                  sel_strict;
-  logic         [NUM_OUT-1:0]                  sel_ready;
-  logic         [NUM_OUT-1:0]                  lookahead_ok;
-  logic         [     NQ-1:0]                  room;
-  lub_frame_t   [     NQ-1:0]                  head;
-  logic                                        pop_valid;
-  logic         [   LQ_W-1:0]                  pop_queue;
-  logic                                        chain_rd_valid;
-  lub_ptr_t                                    chain_rd_ptr;
-  lub_chain_t                                  chain_rd_data;
-  logic                                        rel_valid;
-  lub_release_t                                rel;
-  logic         [ NUM_RU-1:0]                  rel_members;
-  logic                                        ret_valid;
-  lub_frame_t                                  ret_frame;
-  logic                                        rd_valid;
-  lub_ptr_t                                    rd_ptr;
-  logic                                        rd_lossless;
-  lub_port_t                                   rd_tag;
-  logic                                        rd_ready;
-  logic                                        rdata_valid;
-  lub_port_t                                   rdata_tag;
-  logic         [ CELL_W-1:0]                  rdata;
-  logic         [NUM_OUT-1:0][  NUM_PRIOS-1:0] pause;
-  logic         [NUM_OUT-1:0]                  port_enable;
-  logic                                        flush_valid;
-  logic         [   LQ_W-1:0]                  flush_queue;
-  logic         [NUM_OUT-1:0][     DATA_W-1:0] m_tdata;
-  logic         [NUM_OUT-1:0][     KEEP_W-1:0] m_tkeep;
-  logic         [NUM_OUT-1:0]                  m_tlast;
-  logic         [NUM_OUT-1:0][ RES_TIME_W-1:0] m_tuser;
-  logic         [NUM_OUT-1:0]                  m_tvalid;
-  logic         [NUM_OUT-1:0]                  m_tready;
-  logic         [NUM_OUT-1:0]                  boundary;
-  logic         [NUM_OUT-1:0]                  txf_valid;
-  logic         [NUM_OUT-1:0][FRAME_LEN_W-1:0] txf_len;
-  logic         [NUM_OUT-1:0][     PRIO_W-1:0] txf_prio;
-  logic         [NUM_OUT-1:0][     PRIO_W-1:0] txf_cls;
-  logic         [NUM_OUT-1:0][ RES_TIME_W-1:0] txf_res_time;
+  logic                                                         clk;
+  logic                                                         rst_n;
+  logic                                                         init_done;
+  logic         [   TS_W-1:0]                                   now;
+  logic         [NUM_OUT-1:0]                                   sel_valid;
+  logic         [NUM_OUT-1:0][     PRIO_W-1:0]                  sel_prio;
+  logic         [NUM_OUT-1:0]                                   sel_strict;
+  lub_stream_e  [NUM_OUT-1:0]                                   sel_stream;
+  logic         [NUM_OUT-1:0]                                   sel_ready;
+  logic         [NUM_OUT-1:0][NUM_STREAMS-1:0]                  lookahead_ok;
+  logic         [     NQ-1:0]                                   room;
+  logic         [     NQ-1:0][NUM_STREAMS-1:0]                  queue_busy;
+  logic         [     NQ-1:0][            1:0]                  out_frames;
+  logic         [NUM_OUT-1:0]                                   open;
+  lub_frame_t   [     NQ-1:0]                                   head;
+  logic                                                         pop_valid;
+  logic         [   LQ_W-1:0]                                   pop_queue;
+  logic                                                         chain_rd_valid;
+  lub_ptr_t                                                     chain_rd_ptr;
+  lub_chain_t                                                   chain_rd_data;
+  logic                                                         rel_valid;
+  lub_release_t                                                 rel;
+  logic         [ NUM_RU-1:0]                                   rel_members;
+  logic                                                         ret_valid;
+  lub_frame_t                                                   ret_frame;
+  logic                                                         rd_valid;
+  lub_ptr_t                                                     rd_ptr;
+  logic                                                         rd_lossless;
+  lub_port_t                                                    rd_tag;
+  logic                                                         rd_ready;
+  logic                                                         rdata_valid;
+  lub_port_t                                                    rdata_tag;
+  logic         [ CELL_W-1:0]                                   rdata;
+  logic         [NUM_OUT-1:0][  NUM_PRIOS-1:0]                  pause;
+  logic         [NUM_OUT-1:0]                                   port_enable;
+  logic                                                         flush_valid;
+  logic         [   LQ_W-1:0]                                   flush_queue;
+  logic         [NUM_OUT-1:0][     DATA_W-1:0]                  m_tdata;
+  logic         [NUM_OUT-1:0][     KEEP_W-1:0]                  m_tkeep;
+  logic         [NUM_OUT-1:0]                                   m_tlast;
+  logic         [NUM_OUT-1:0][ RES_TIME_W-1:0]                  m_tuser;
+  logic         [NUM_OUT-1:0]                                   m_tvalid;
+  logic         [NUM_OUT-1:0]                                   m_tready;
+  logic         [NUM_OUT-1:0][     DATA_W-1:0]                  pm_tdata;
+  logic         [NUM_OUT-1:0][     KEEP_W-1:0]                  pm_tkeep;
+  logic         [NUM_OUT-1:0]                                   pm_tlast;
+  logic         [NUM_OUT-1:0][ RES_TIME_W-1:0]                  pm_tuser;
+  logic         [NUM_OUT-1:0]                                   pm_tvalid;
+  logic         [NUM_OUT-1:0]                                   pm_tready;
+  logic         [NUM_OUT-1:0]                                   boundary;
+  logic         [NUM_OUT-1:0][NUM_STREAMS-1:0]                  txf_valid;
+  logic         [NUM_OUT-1:0][NUM_STREAMS-1:0][FRAME_LEN_W-1:0] txf_len;
+  logic         [NUM_OUT-1:0][NUM_STREAMS-1:0][     PRIO_W-1:0] txf_prio;
+  logic         [NUM_OUT-1:0][NUM_STREAMS-1:0][     PRIO_W-1:0] txf_cls;
+  logic         [NUM_OUT-1:0][NUM_STREAMS-1:0][ RES_TIME_W-1:0] txf_res_time;
 
   lub_tx #(
       .NUM_OUT   (NUM_OUT),
       .DATA_W    (DATA_W),
       .QUEUE_BASE(QUEUE_BASE),
-      .FIFO_CELLS(FIFO_CELLS)
+      .FIFO_CELLS(FIFO_CELLS),
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -121,9 +136,11 @@ module tb_tx
       .sel_valid_i     (sel_valid),
       .sel_prio_i      (sel_prio),
       .sel_strict_i    (sel_strict),
+      .sel_stream_i    (sel_stream),
       .sel_ready_o     (sel_ready),
       .lookahead_ok_o  (lookahead_ok),
       .room_o          (room),
+      .queue_busy_o    (queue_busy),
       .head_i          (head),
       .pop_valid_o     (pop_valid),
       .pop_queue_o     (pop_queue),
@@ -135,7 +152,7 @@ module tb_tx
       .rel_members_o   (rel_members),
       .ret_valid_o     (ret_valid),
       .ret_frame_o     (ret_frame),
-      .out_frames_o    (),
+      .out_frames_o    (out_frames),
       .rd_valid_o      (rd_valid),
       .rd_ptr_o        (rd_ptr),
       .rd_lossless_o   (rd_lossless),
@@ -154,7 +171,14 @@ module tb_tx
       .m_tuser_o       (m_tuser),
       .m_tvalid_o      (m_tvalid),
       .m_tready_i      (m_tready),
+      .pm_tdata_o      (pm_tdata),
+      .pm_tkeep_o      (pm_tkeep),
+      .pm_tlast_o      (pm_tlast),
+      .pm_tuser_o      (pm_tuser),
+      .pm_tvalid_o     (pm_tvalid),
+      .pm_tready_i     (pm_tready),
       .boundary_o      (boundary),
+      .open_o          (open),
       .txf_valid_o     (txf_valid),
       .txf_len_o       (txf_len),
       .txf_prio_o      (txf_prio),
@@ -173,11 +197,11 @@ module tb_tx
   lub_ptr_t free_ptrs[$];
   read_c reads[$];
   read_c released[$];
-  frame_c on_wire[NUM_OUT][$];
-  frame_c txf_expect[NUM_OUT][$];
+  frame_c on_wire[NUM_OUT][NUM_STREAMS][$];
+  frame_c txf_expect[NUM_OUT][NUM_STREAMS][$];
   int unsent[NUM_OUT];
-  int beat_index[NUM_OUT];
-  bit mid_frame[NUM_OUT];
+  int beat_index[NUM_OUT][NUM_STREAMS];
+  bit mid_frame[NUM_OUT][NUM_STREAMS];
   logic [NUM_OUT-1:0] enable_before;
   logic [NUM_OUT-1:0][NUM_PRIOS-1:0] pause_before;
   bit strict_queue[NUM_PRIOS];
@@ -189,16 +213,31 @@ module tb_tx
   int flushed_cycle;
   bit flush_wanted;
   int enable_at[NUM_OUT];
-  int pending_beats[NUM_OUT];
+  int pending_beats[NUM_OUT][NUM_STREAMS];
   int start_now;
   int last_started[NQ];
-  bit below_before[NUM_OUT];
-  int pending_before[NUM_OUT];
-  logic [NUM_OUT-1:0] selected_before;
-  bit sink_stop[NUM_OUT];
+  bit below_before[NUM_OUT][NUM_STREAMS];
+  int pending_before[NUM_OUT][NUM_STREAMS];
+  bit selected_before[NUM_OUT][NUM_STREAMS];
+  bit sink_stop[NUM_OUT][NUM_STREAMS];
   bit pause_fixed;
   bit read_always;
-  int port_beats[NUM_OUT];
+  int port_beats[NUM_OUT][NUM_STREAMS];
+
+  // the scheduler's side of the stream rule: the configured and current stream of each queue
+  bit preempt_mask[NQ];
+  int cur_stream[NQ];
+  bit taken_before[NQ];
+  logic [NQ-1:0][NUM_STREAMS-1:0] busy_seen;
+  // frames of each queue selected and neither ended on the wire nor returned, per stream
+  int held_frames[NQ][NUM_STREAMS];
+  int out_frames_sum[NQ];
+  int ended_or_returned[NQ];
+  int last_first_beat[NQ];
+  int stream_changes;
+  int switch_waits;
+  int stream_frames[NUM_STREAMS];
+  bit open_seen;
 
   // run state and results
   int cycle;
@@ -208,8 +247,9 @@ module tb_tx
   bit generate_traffic;
   bit disturb;
   bit line_rate;
-  int sink_credit[NUM_OUT];
+  int sink_credit[NUM_OUT][NUM_STREAMS];
   int gaps;
+  int preempt_gaps;
   int frames_sent;
   int sent_by_queue[NQ];
   int frames_returned;
@@ -325,8 +365,14 @@ module tb_tx
     end
   endfunction
 
-  // what a scheduler would offer: strict first, others only with look-ahead, and only queues
-  // with room, as if a full queue's head were not ready
+  // the stream a queue is configured for; strict queues stay on express
+  function automatic int wanted_stream(int queue);
+    return (PREEMPT_EN && preempt_mask[queue] && !strict_queue[queue%NUM_PRIOS]) ? 1 : 0;
+  endfunction
+
+  // what a scheduler would offer: strict first, others only with the look-ahead of their stream
+  // and only on the stream they are configured for, and only queues with room, as if a full
+  // queue's head were not ready
   function automatic void select();
     for (int p = 0; p < NUM_OUT; p++) begin
       int strict_pick = -1;
@@ -334,21 +380,59 @@ module tb_tx
       sel_valid[p]  = 1'b0;
       sel_prio[p]   = '0;
       sel_strict[p] = 1'b0;
+      sel_stream[p] = STREAM_EXPRESS;
       if (!port_enable[p]) continue;
       for (int prio = 0; prio < NUM_PRIOS; prio++) begin
         int queue = p * NUM_PRIOS + prio;
         if (queues[queue].size() == 0 || pause[p][prio]) continue;
+        if (cur_stream[queue] != wanted_stream(queue)) continue;
         if (strict_queue[prio]) strict_pick = prio;
-        else if (room[queue]) others.push_back(prio);
+        else if (room[queue] && lookahead_ok[p][cur_stream[queue]]) others.push_back(prio);
       end
       if (strict_pick >= 0) begin
         sel_valid[p]  = room[p*NUM_PRIOS+strict_pick];
         sel_prio[p]   = PRIO_W'(strict_pick);
         sel_strict[p] = 1'b1;
-      end else if (others.size() != 0 && lookahead_ok[p]) begin
-        sel_valid[p] = 1'b1;
-        sel_prio[p]  = PRIO_W'(others[$urandom_range(others.size()-1)]);
+      end else if (others.size() != 0) begin
+        sel_valid[p]  = 1'b1;
+        sel_prio[p]   = PRIO_W'(others[$urandom_range(others.size()-1)]);
+        sel_stream[p] = lub_stream_e'(cur_stream[p*NUM_PRIOS+int'(sel_prio[p])]);
       end
+    end
+  endfunction
+
+  // A queue takes its configured stream once the engine reports none of its frames busy on its
+  // current one; the busy bits lag a selection by two cycles, so the queue taken in the cycle
+  // before also waits.
+  function automatic void change_streams(bit pop_seen, int pop_queue);
+    for (int q = 0; q < int'(NQ); q++) begin
+      int wanted = wanted_stream(q);
+      if (cur_stream[q] != wanted && !busy_seen[q][cur_stream[q]] && !taken_before[q]) begin
+        cur_stream[q] = wanted;
+        stream_changes++;
+      end else if (cur_stream[q] != wanted) begin
+        switch_waits++;
+      end
+      taken_before[q] = pop_seen && pop_queue == q;
+    end
+  endfunction
+
+  // the stream rule from the frames themselves, the busy bits against them, and the ends of
+  // frames against the counts the engine reports
+  function automatic void check_rule();
+    for (int q = 0; q < int'(NQ); q++) begin
+      if (held_frames[q][0] != 0 && held_frames[q][1] != 0)
+        fail($sformatf("queue %0d has frames selected or open on both streams", q));
+      for (int st = 0; st < NUM_STREAMS; st++) begin
+        if (queue_busy[q][st] && (!PREEMPT_EN && st == 1))
+          fail($sformatf("queue %0d busy on the preemptable stream without preemption", q));
+      end
+      out_frames_sum[q] += int'(out_frames[q]);
+    end
+    for (int p = 0; p < NUM_OUT; p++) begin
+      if (!PREEMPT_EN && (pm_tvalid[p] || lookahead_ok[p][1]))
+        fail($sformatf("port %0d preemptable stream active without preemption", p));
+      if (open[p]) open_seen = 1'b1;
     end
   endfunction
 
@@ -379,7 +463,7 @@ module tb_tx
             fail($sformatf("frame %0d started after a later frame of its queue", frame.id));
           last_started[frame.queue] = frame.id;
           frame.started = 1'b1;
-          on_wire[frame.port].push_back(frame);
+          on_wire[frame.port][frame.stream].push_back(frame);
         end
       end
     end
@@ -427,7 +511,9 @@ module tb_tx
           fail($sformatf("frame %0d returned without cause", frame.id));
         frame.returned = 1'b1;
         unsent[frame.port]--;
-        pending_beats[frame.port] -= beats(frame.len);
+        held_frames[frame.queue][frame.stream]--;
+        ended_or_returned[frame.queue]++;
+        pending_beats[frame.port][frame.stream] -= beats(frame.len);
         frames_returned++;
         by_first.delete(int'(ret_frame.first));
         free_frame(frame);
@@ -438,72 +524,82 @@ module tb_tx
   // beats still to send, less those of selected frames of a paused priority, as they stood in
   // the cycle before, and no look-ahead right after a selection or a pause cleared
   function automatic void check_lookahead();
-    int pending[NUM_OUT];
+    int pending[NUM_OUT][NUM_STREAMS];
     for (int p = 0; p < NUM_OUT; p++) pending[p] = pending_beats[p];
     foreach (by_first[key]) begin
       frame_c frame = by_first[key];
       if (frame.popped && !frame.started && !frame.returned && pause[frame.port][frame.prio])
-        pending[frame.port] -= beats(frame.len);
+        pending[frame.port][frame.stream] -= beats(frame.len);
     end
     for (int p = 0; p < NUM_OUT; p++) begin
-      bit expect_ok = below_before[p] && !selected_before[p] && ((pause_before[p] & ~pause[p]) == '0);
-      if (lookahead_ok[p] !== expect_ok) begin
-        fail($sformatf(
-             "port %0d look-ahead %b with %0d beats to send the cycle before",
-             p,
-             lookahead_ok[p],
-             pending_before[p]
-             ));
+      for (int st = 0; st < (PREEMPT_EN ? NUM_STREAMS : 1); st++) begin
+        bit expect_ok = below_before[p][st] && !selected_before[p][st]
+            && ((pause_before[p] & ~pause[p]) == '0);
+        if (lookahead_ok[p][st] !== expect_ok) begin
+          fail($sformatf(
+               "port %0d stream %0d look-ahead %b with %0d beats to send the cycle before",
+               p,
+               st,
+               lookahead_ok[p][st],
+               pending_before[p][st]
+               ));
+        end
+        below_before[p][st]   = (pending[p][st] < LOOKAHEAD_BEATS);
+        pending_before[p][st] = pending[p][st];
       end
-      below_before[p]   = (pending[p] < LOOKAHEAD_BEATS);
-      pending_before[p] = pending[p];
     end
   endfunction
 
   // egress streams against the frames in start order
   function automatic void check_streams();
     for (int p = 0; p < NUM_OUT; p++) begin
-      frame_c frame;
-      if (boundary[p] !== !mid_frame[p]) fail($sformatf("port %0d boundary flag wrong", p));
-      if (txf_valid[p]) begin
-        if (txf_expect[p].size() == 0) begin
-          fail($sformatf("port %0d frame event without a frame", p));
-        end else begin
-          frame = txf_expect[p].pop_front();
-          if (txf_len[p] != FRAME_LEN_W'(frame.len) || txf_prio[p] != PRIO_W'(frame.prio)
-              || txf_cls[p] != frame.head.desc.acct.cls) begin
-            fail($sformatf("port %0d frame event fields differ", p));
+      if (boundary[p] !== !mid_frame[p][0]) fail($sformatf("port %0d boundary flag wrong", p));
+      for (int st = 0; st < NUM_STREAMS; st++) begin
+        frame_c frame;
+        bit valid = st ? pm_tvalid[p] : m_tvalid[p];
+        bit ready = st ? pm_tready[p] : m_tready[p];
+        logic [RES_TIME_W-1:0] user = st ? pm_tuser[p] : m_tuser[p];
+        if (txf_valid[p][st]) begin
+          if (txf_expect[p][st].size() == 0) begin
+            fail($sformatf("port %0d stream %0d frame event without a frame", p, st));
+          end else begin
+            frame = txf_expect[p][st].pop_front();
+            if (txf_len[p][st] != FRAME_LEN_W'(frame.len) || txf_prio[p][st] != PRIO_W'(frame.prio)
+                || txf_cls[p][st] != frame.head.desc.acct.cls) begin
+              fail($sformatf("port %0d stream %0d frame event fields differ", p, st));
+            end
+            if (txf_res_time[p][st] != residence(frame))
+              fail($sformatf("port %0d stream %0d event residence differs", p, st));
           end
-          if (txf_res_time[p] != residence(frame))
-            fail($sformatf("port %0d event residence differs", p));
         end
-      end
-      if (!m_tvalid[p]) continue;
-      if (!init_done) fail("egress valid before the initialization");
-      if (on_wire[p].size() == 0) begin
-        fail($sformatf("port %0d sends a beat of no started frame", p));
-        continue;
-      end
-      frame = on_wire[p][0];
-      if (beat_index[p] == 0) begin
-        if (frame.first_beat_cycle < 0) frame.first_beat_cycle = cycle;
-        if (m_tuser[p] != residence(frame)) begin
-          fail($sformatf(
-               "port %0d frame %0d tuser %0d, expected %0d",
-               p,
-               frame.id,
-               m_tuser[p],
-               residence(
-                   frame
-               )
-               ));
+        if (!valid) continue;
+        if (!init_done) fail("egress valid before the initialization");
+        if (on_wire[p][st].size() == 0) begin
+          fail($sformatf("port %0d stream %0d sends a beat of no started frame", p, st));
+          continue;
         end
-      end else if (m_tuser[p] != '0) begin
-        fail($sformatf("port %0d tuser set after the first beat", p));
-      end
-      if (m_tready[p]) begin
-        port_beats[p]++;
-        check_beat(p, frame);
+        frame = on_wire[p][st][0];
+        if (beat_index[p][st] == 0) begin
+          if (frame.first_beat_cycle < 0) frame.first_beat_cycle = cycle;
+          if (user != residence(frame)) begin
+            fail($sformatf(
+                 "port %0d stream %0d frame %0d tuser %0d, expected %0d",
+                 p,
+                 st,
+                 frame.id,
+                 user,
+                 residence(
+                     frame
+                 )
+                 ));
+          end
+        end else if (user != '0) begin
+          fail($sformatf("port %0d stream %0d tuser set after the first beat", p, st));
+        end
+        if (ready) begin
+          port_beats[p][st]++;
+          check_beat(p, st, frame);
+        end
       end
     end
   endfunction
@@ -513,30 +609,46 @@ module tb_tx
     return (elapsed > TS_W'(65535)) ? '1 : RES_TIME_W'(elapsed);
   endfunction
 
-  function automatic void check_beat(int p, frame_c frame);
-    int base = beat_index[p] * KEEP_W;
+  function automatic void check_beat(int p, int st, frame_c frame);
+    int base = beat_index[p][st] * KEEP_W;
     int bytes = frame.len - base;
     bit last = (bytes <= KEEP_W);
+    logic [KEEP_W-1:0] keep = st ? pm_tkeep[p] : m_tkeep[p];
+    logic [DATA_W-1:0] data = st ? pm_tdata[p] : m_tdata[p];
+    bit tlast = st ? pm_tlast[p] : m_tlast[p];
     for (int b = 0; b < KEEP_W; b++) begin
       bit expect_keep = (b < bytes);
-      if (m_tkeep[p][b] !== expect_keep) begin
-        fail($sformatf("port %0d frame %0d beat %0d keep wrong", p, frame.id, beat_index[p]));
+      if (keep[b] !== expect_keep) begin
+        fail($sformatf(
+             "port %0d stream %0d frame %0d beat %0d keep wrong", p, st, frame.id, beat_index[p][st]
+             ));
         break;
       end
-      if (expect_keep && m_tdata[p][8*b+:8] !== frame.data_byte(base + b)) begin
-        fail($sformatf("port %0d frame %0d byte %0d wrong", p, frame.id, base + b));
+      if (expect_keep && data[8*b+:8] !== frame.data_byte(base + b)) begin
+        fail($sformatf("port %0d stream %0d frame %0d byte %0d wrong", p, st, frame.id, base + b));
         break;
       end
     end
-    if (m_tlast[p] !== last) fail($sformatf("port %0d frame %0d tlast wrong", p, frame.id));
-    if (beat_index[p] == 0) txf_expect[p].push_back(frame);
-    pending_beats[p]--;
-    mid_frame[p] = !last;
+    if (tlast !== last)
+      fail($sformatf("port %0d stream %0d frame %0d tlast wrong", p, st, frame.id));
+    if (beat_index[p][st] == 0) begin
+      txf_expect[p][st].push_back(frame);
+      if (frame.id < last_first_beat[frame.queue])
+        fail($sformatf("frame %0d reached the wire after a later frame of its queue", frame.id));
+      last_first_beat[frame.queue] = frame.id;
+      if (st == 1 && strict_queue[frame.prio])
+        fail($sformatf("strict frame %0d on the preemptable stream", frame.id));
+    end
+    pending_beats[p][st]--;
+    mid_frame[p][st] = !last;
     if (last) begin
-      void'(on_wire[p].pop_front());
-      beat_index[p] = 0;
+      void'(on_wire[p][st].pop_front());
+      beat_index[p][st] = 0;
       frame.done = 1'b1;
       unsent[p]--;
+      held_frames[frame.queue][st]--;
+      ended_or_returned[frame.queue]++;
+      stream_frames[st]++;
       frames_sent++;
       sent_by_queue[frame.queue]++;
       by_first.delete(frame.key);
@@ -555,7 +667,7 @@ module tb_tx
         end
       end
     end else begin
-      beat_index[p]++;
+      beat_index[p][st]++;
     end
   endfunction
 
@@ -571,6 +683,7 @@ module tb_tx
     int read_port;
     logic [NUM_OUT-1:0] sel_seen_valid;
     logic [NUM_OUT-1:0][PRIO_W-1:0] sel_seen_prio;
+    lub_stream_e [NUM_OUT-1:0] sel_seen_stream;
 
     #1;
     now = TS_W'(start_now + cycle);
@@ -597,16 +710,25 @@ module tb_tx
     end
     rd_ready = held_read || read_always || ($urandom_range(99) < 85);
     for (int p = 0; p < NUM_OUT; p++) begin
-      if (line_rate) begin
-        sink_credit[p] += LINE_BITS;
-        m_tready[p] = (sink_credit[p] >= int'(DATA_W));
-        if (m_tvalid[p] && m_tready[p]) sink_credit[p] -= DATA_W;
-        if (!m_tvalid[p] && sink_credit[p] > int'(DATA_W)) sink_credit[p] = DATA_W;
-      end else begin
-        m_tready[p] = ($urandom_range(99) < 80);
+      for (int st = 0; st < NUM_STREAMS; st++) begin
+        bit valid = st ? pm_tvalid[p] : m_tvalid[p];
+        bit ready;
+        if (line_rate) begin
+          sink_credit[p][st] += LINE_BITS;
+          ready = (sink_credit[p][st] >= int'(DATA_W));
+          if (valid && ready) sink_credit[p][st] -= DATA_W;
+          if (!valid && sink_credit[p][st] > int'(DATA_W)) sink_credit[p][st] = DATA_W;
+        end else begin
+          ready = ($urandom_range(99) < 80);
+        end
+        if (sink_stop[p][st]) ready = 1'b0;
+        if (st == 0) m_tready[p] = ready;
+        else pm_tready[p] = ready;
+        if (line_rate && mid_frame[p][st] && !valid) begin
+          if (st == 0) gaps++;
+          else preempt_gaps++;
+        end
       end
-      if (sink_stop[p]) m_tready[p] = 1'b0;
-      if (line_rate && mid_frame[p] && !m_tvalid[p]) gaps++;
     end
 
     #1;
@@ -626,6 +748,8 @@ module tb_tx
     check_engine();
     check_lookahead();
     check_streams();
+    check_rule();
+    busy_seen = queue_busy;
     pop_seen = pop_valid;
     pop_seen_queue = int'(pop_queue);
     chain_seen = chain_rd_valid;
@@ -635,15 +759,17 @@ module tb_tx
     read_port = int'(rd_tag) - int'(PORT_BASE);
     sel_seen_valid = sel_valid;
     sel_seen_prio = sel_prio;
+    sel_seen_stream = sel_stream;
 
     @(posedge clk);
     cycle++;
+    change_streams(pop_seen, pop_seen_queue);
 
     // queue manager: pop, then flush, then new frames
-    selected_before = '0;
+    selected_before = '{default: '{default: 0}};
     if (pop_seen) begin
       int queue = pop_seen_queue;
-      selected_before[pop_seen_queue/NUM_PRIOS] = 1'b1;
+      selected_before[pop_seen_queue/NUM_PRIOS][int'(sel_seen_stream[queue/NUM_PRIOS])] = 1'b1;
       if (!sel_seen_valid[queue/NUM_PRIOS] || sel_seen_prio[queue/NUM_PRIOS] != PRIO_W'(queue % NUM_PRIOS)) begin
         fail("pop of a queue that was not selected");
       end
@@ -653,9 +779,11 @@ module tb_tx
         frame_c frame = queues[queue].pop_front();
         frame.popped = 1'b1;
         frame.pop_cycle = cycle - 1;
+        frame.stream = int'(sel_seen_stream[queue/NUM_PRIOS]);
         frame.idle_at_pop = (unsent[frame.port] == 0);
         unsent[frame.port]++;
-        pending_beats[frame.port] += beats(frame.len);
+        held_frames[queue][frame.stream]++;
+        pending_beats[frame.port][frame.stream] += beats(frame.len);
       end
     end
     if (flush_valid) begin
@@ -783,7 +911,7 @@ module tb_tx
     pause = '0;
     pause_fixed = 1'b1;
 
-    sink_stop[0] = 1'b1;
+    sink_stop[0][0] = 1'b1;
     for (int i = 0; i < 24; i++) enqueue(PAUSED_PRIO, $urandom_range(512, 64));
     run(200);
     pause[0][PAUSED_PRIO] = 1'b1;
@@ -795,20 +923,20 @@ module tb_tx
     end
     $display("frames of priority %0d selected and waiting at the pause: %0d", PAUSED_PRIO, waiting);
     if (waiting == 0) fail("no selected frame waits at the pause");
-    sink_stop[0] = 1'b0;
+    sink_stop[0][0] = 1'b0;
 
     // let the frames started before the pause leave, then measure
     for (int i = 0; i < 400; i++) begin
       keep_backlogged();
       run(1);
     end
-    beats_before = port_beats[0];
+    beats_before = port_beats[0][0];
     foreach (sent_before[prio]) sent_before[prio] = sent_count(prio);
     for (int i = 0; i < int'(PAUSE_CYCLES); i++) begin
       keep_backlogged();
       run(1);
     end
-    ratio = real'(port_beats[0] - beats_before) * real'(DATA_W) / (real'(PAUSE_CYCLES) * LINE_BITS);
+    ratio = real'(port_beats[0][0] - beats_before) * real'(DATA_W) / (real'(PAUSE_CYCLES) * LINE_BITS);
     $display(
         "port 0 while priority %0d is paused: %0.1f %% of line rate, %0d and %0d frames of priorities 5 and 0",
         PAUSED_PRIO, 100.0 * ratio, sent_count(5) - sent_before[5], sent_count(0) - sent_before[0]);
@@ -894,8 +1022,101 @@ module tb_tx
     return count;
   endfunction
 
+  // random masks on every port, changed while frames are held, with random sinks, pause,
+  // flushes and disabled ports, then both streams at line rate
+  task automatic preempt_random();
+    generate_traffic = 1'b1;
+    disturb = 1'b1;
+    for (int i = 0; i < int'(RUN_CYCLES) / 250; i++) begin
+      foreach (preempt_mask[q]) preempt_mask[q] = ($urandom_range(1) == 0);
+      run(250);
+    end
+    drain();
+
+    enqueue_percent = (NUM_OUT * LINE_BITS * 1000 * 9) / (8 * 652 * 10);
+    disturb = 1'b0;
+    line_rate = 1'b1;
+    generate_traffic = 1'b1;
+    foreach (preempt_mask[q]) preempt_mask[q] = (q % NUM_PRIOS < 4);
+    run(LINE_RATE_CYCLES);
+    drain();
+    line_rate = 1'b0;
+    $display("cycles with a gap inside a frame at line rate: %0d express, %0d preemptable", gaps,
+             preempt_gaps);
+    if (gaps != 0) fail("express egress stalled inside a frame at line rate");
+    if (frames_returned == 0) fail("no frame was returned");
+    if (PREEMPT_EN && (stream_frames[1] == 0 || stream_changes == 0 || switch_waits == 0))
+      fail("no preemptable frame, stream change or wait for a change");
+  endtask
+
+  function automatic void keep_express();
+    if (queues[5].size() < 3) enqueue(5);
+    if (queues[4].size() < 3) enqueue(4);
+  endfunction
+
+  // the preemptable sink of port 0 stops with frames started and selected on it, and express
+  // frames of the same port keep the line busy
+  task automatic preempt_stall();
+    int  beats_before;
+    int  express_before;
+    real ratio;
+    generate_traffic = 1'b0;
+    disturb = 1'b0;
+    line_rate = 1'b1;
+    pause = '0;
+    pause_fixed = 1'b1;
+    for (int q = 0; q < NUM_PRIOS; q++) preempt_mask[q] = (q < 4);
+
+    sink_stop[0][1] = 1'b1;
+    for (int i = 0; i < 24; i++) enqueue(1, $urandom_range(1600, 64));
+    run(300);
+    $display("port 0 preemptable stream: %0d frames selected or started and held", unsent[0]);
+    if (PREEMPT_EN && unsent[0] == 0) fail("no frame waits on the stalled preemptable stream");
+
+    for (int i = 0; i < 200; i++) begin
+      keep_express();
+      run(1);
+    end
+    beats_before   = port_beats[0][0];
+    express_before = sent_count(5) + sent_count(4);
+    for (int i = 0; i < int'(STALL_CYCLES); i++) begin
+      keep_express();
+      run(1);
+    end
+    ratio = real'(port_beats[0][0] - beats_before) * real'(DATA_W) / (real'(STALL_CYCLES) * LINE_BITS);
+    $display(
+        "port 0 express while its preemptable sink is stalled: %0.1f %% of line rate, %0d frames",
+        100.0 * ratio, sent_count(5) + sent_count(4) - express_before);
+    if (ratio < STALL_LINE_SHARE) fail("express fell below line rate behind the stalled stream");
+    if (PREEMPT_EN && port_beats[0][1] != 0) fail("the stalled preemptable stream sent a beat");
+
+    sink_stop[0][1] = 1'b0;
+    pause_fixed = 1'b0;
+    drain();
+    if (sent_count(1) != 24) fail("the preemptable queue did not drain");
+    line_rate = 1'b0;
+    if (gaps != 0) fail("express egress stalled inside a frame at line rate");
+  endtask
+
   task automatic finish();
+    generate_traffic = 1'b0;
+    disturb = 1'b0;
+    run(4);
     if (outstanding() != 0) fail($sformatf("%0d frames never left", outstanding()));
+    for (int q = 0; q < int'(NQ); q++) begin
+      if (out_frames_sum[q] != ended_or_returned[q])
+        fail($sformatf(
+             "queue %0d: %0d frames counted out, %0d ended or returned",
+             q,
+             out_frames_sum[q],
+             ended_or_returned[q]
+             ));
+    end
+    if (open != '0) fail("a port reports an open frame after the drain");
+    if (!open_seen) fail("no port ever reported an open frame");
+    $display(
+        "frames sent %0d on express and %0d on preemptable, %0d stream changes, %0d queue-cycles waiting for one",
+        stream_frames[0], stream_frames[1], stream_changes, switch_waits);
     if (reads.size() != 0 || released.size() != 0) fail("reads left over");
     if (free_ptrs.size() != int'(NUM_CELLS))
       fail($sformatf("%0d cells not released", int'(NUM_CELLS) - free_ptrs.size()));
@@ -933,19 +1154,36 @@ module tb_tx
     foreach (sent_by_queue[q]) sent_by_queue[q] = 0;
     pause_fixed = 1'b0;
     read_always = 1'b0;
-    selected_before = '0;
+    selected_before = '{default: '{default: 0}};
     for (int p = 0; p < NUM_OUT; p++) begin
-      below_before[p] = 1'b0;
-      pending_before[p] = 0;
-      sink_stop[p] = 1'b0;
-      port_beats[p] = 0;
+      for (int st = 0; st < NUM_STREAMS; st++) begin
+        below_before[p][st] = 1'b0;
+        pending_before[p][st] = 0;
+        sink_stop[p][st] = 1'b0;
+        port_beats[p][st] = 0;
+        beat_index[p][st] = 0;
+        mid_frame[p][st] = 1'b0;
+        sink_credit[p][st] = 0;
+        pending_beats[p][st] = 0;
+      end
       unsent[p] = 0;
-      beat_index[p] = 0;
-      mid_frame[p] = 1'b0;
-      sink_credit[p] = 0;
       enable_at[p] = 0;
-      pending_beats[p] = 0;
     end
+    for (int q = 0; q < int'(NQ); q++) begin
+      preempt_mask[q] = 1'b0;
+      cur_stream[q] = 0;
+      taken_before[q] = 1'b0;
+      held_frames[q] = '{default: 0};
+      out_frames_sum[q] = 0;
+      ended_or_returned[q] = 0;
+      last_first_beat[q] = -1;
+    end
+    busy_seen = '0;
+    stream_changes = 0;
+    switch_waits = 0;
+    stream_frames = '{default: 0};
+    open_seen = 1'b0;
+    preempt_gaps = 0;
     flush_wanted = 1'b0;
     foreach (strict_queue[prio]) strict_queue[prio] = (prio >= 6);
     enqueue_percent = (NUM_OUT * KEEP_W * 1000 * 12) / (700 * 10);
@@ -956,6 +1194,7 @@ module tb_tx
     sel_valid = '0;
     sel_prio = '0;
     sel_strict = '0;
+    sel_stream = '{default: STREAM_EXPRESS};
     head = '0;
     chain_rd_data = '0;
     rd_ready = 1'b0;
@@ -969,6 +1208,7 @@ module tb_tx
     flush_valid = 1'b0;
     flush_queue = '0;
     m_tready = '0;
+    pm_tready = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     generate_traffic = 1'b0;
@@ -981,6 +1221,14 @@ module tb_tx
     end
     if ($test$plusargs("COPIES")) begin
       copies();
+      finish();
+    end
+    if ($test$plusargs("PREEMPT_RANDOM")) begin
+      preempt_random();
+      finish();
+    end
+    if ($test$plusargs("PREEMPT_STALL")) begin
+      preempt_stall();
       finish();
     end
 
