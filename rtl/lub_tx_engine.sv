@@ -206,8 +206,8 @@ module lub_tx_engine
     end
   end
 
-  // read data to its stream; the data carries only the port, and the reads of a direction return
-  // in order, so the stream of each accepted read is kept in order here
+  // The read data carries only its port. The reads of a direction return in order, so the stream
+  // of each accepted read is kept here in the same order.
   assign rdata_port = OUT_W'(rdata_tag_i - lub_port_t'(PORT_BASE));
 
   if (PREEMPT_EN) begin : g_streams

@@ -299,8 +299,8 @@ module lub_tx_port
 
   assign active_o = (active != '0);
 
-  // registered, as the busy bits cross to the schedulers; the scheduler covers the cycle after
-  // a selection itself
+  // The busy bits are registered because they cross to the schedulers, which cover the cycle
+  // after a selection themselves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
