@@ -151,6 +151,22 @@ package lub_model_pkg;
     return RegPortBase + 16'(port * 'h40) + 16'(offset);
   endfunction
 
+  // preemption block
+  localparam bit [15:0] RegPreemptBase = 16'h1800;
+  localparam bit [4:0] PreemptCfg = 5'h00;
+  localparam bit [4:0] PreemptTxFrames = 5'h08;
+  localparam bit [4:0] PreemptTxBytes = 5'h10;
+  localparam int NumStreams = 2;
+
+  typedef enum int {
+    STREAM_EXPRESS = 0,
+    STREAM_PREEMPT = 1
+  } stream_e;
+
+  function automatic bit [15:0] preempt_reg(int port, bit [4:0] offset);
+    return RegPreemptBase + 16'(port * 'h20) + 16'(offset);
+  endfunction
+
   function automatic bit [15:0] queue_reg(int queue, bit [5:0] offset);
     return RegQueueBase + 16'(queue * 'h40) + 16'(offset);
   endfunction
@@ -338,6 +354,7 @@ package lub_model_pkg;
     int delivered_copies;
     bit flushed[int];
     bit sent_queues[int];
+    stream_e sent_stream[int];
     int reset_era;
 
     // multicast copies held against the copy budgets by queue, and those that may have been refused
@@ -376,6 +393,17 @@ package lub_model_pkg;
     bit mcast_en;
     bit shaper_en;
     bit hist_en;
+    bit preempt_en;
+
+    // preemption of each port, and the configured stream of each queue since the last core
+    // reset: a change is in force from some cycle between the start and the end of its write
+    bit preempt_active[NumPorts];
+    bit [7:0] preempt_mask[NumPorts];
+    stream_e logged_stream[NumQueues];
+    longint stream_from[NumQueues][$];
+    longint stream_to[NumQueues][$];
+    stream_e stream_value[NumQueues][$];
+    stream_e stream_base[NumQueues];
 
     // direct registers
     bit [15:0] flow_ethertype;
@@ -426,10 +454,11 @@ package lub_model_pkg;
     lub_model_frame frames[int];
     int next_arrival[NumPorts];
 
-    function new(bit mcast_en = 1, bit shaper_en = 1, bit hist_en = 1);
+    function new(bit mcast_en = 1, bit shaper_en = 1, bit hist_en = 1, bit preempt_en = 1);
       this.mcast_en = mcast_en;
       this.shaper_en = shaper_en;
       this.hist_en = hist_en;
+      this.preempt_en = preempt_en;
       admission_slack = 16;
       reset_era = 0;
       uncertain_frames = 0;
@@ -496,6 +525,17 @@ package lub_model_pkg;
         if (frames[id].charged && !frames[id].released) frames[id].released = 1'b1;
       end
       foreach (next_arrival[p]) next_arrival[p] = 0;
+      foreach (preempt_active[p]) begin
+        preempt_active[p] = 1'b0;
+        preempt_mask[p] = '0;
+      end
+      foreach (logged_stream[q]) begin
+        logged_stream[q] = STREAM_EXPRESS;
+        stream_base[q] = STREAM_EXPRESS;
+        stream_from[q].delete();
+        stream_to[q].delete();
+        stream_value[q].delete();
+      end
       reset_copies();
       reset_era++;
     endfunction
@@ -517,6 +557,14 @@ package lub_model_pkg;
       int index;
       bit [5:0] offset;
       if (write_copy_reg(addr, data)) return;
+      if (addr >= RegPreemptBase && addr < RegPreemptBase + 16'(NumPorts * 'h20)) begin
+        index = (addr - RegPreemptBase) / 'h20;
+        if (preempt_en && addr[4:0] == PreemptCfg) begin
+          preempt_mask[index]   = data[7:0];
+          preempt_active[index] = data[8];
+        end
+        return;
+      end
       if (addr == RegIrqEnable) irq_enable = data[3:0];
       else if (addr == RegFlowEthertype) flow_ethertype = data[15:0];
       else if (addr == RegLosslessClasses) lossless_classes = data[7:0];
@@ -587,6 +635,12 @@ package lub_model_pkg;
       value = '0;
       if (addr >= RegCopyBase && addr < RegCopyBase + 16'(NumRu * 'h20))
         return predict_copy_read(addr, value);
+      if (addr >= RegPreemptBase && addr < RegPreemptBase + 16'(NumPorts * 'h20)) begin
+        index = (addr - RegPreemptBase) / 'h20;
+        if (addr[4:0] != PreemptCfg) return 1'b0;
+        value = preempt_en ? {23'd0, preempt_active[index], preempt_mask[index]} : 32'd0;
+        return 1'b1;
+      end
       if (addr == RegId) value = 32'h4C55_4254;
       else if (addr == RegVersion) value = 32'h0001_0000;
       else if (addr == RegBuild) value = {29'd0, hist_en, shaper_en, mcast_en};
@@ -1843,9 +1897,10 @@ package lub_model_pkg;
     endfunction
 
     // bound on the residence time of a lossless frame
-    function int residence_bound(int port, int lossless_ahead_bytes[$], int lower_bytes);
+    function int residence_bound(int port, int lossless_ahead_bytes[$], int lower_bytes,
+                                 int mac_cycles = 0);
       int bound;
-      bound = ResidenceBase;
+      bound = ResidenceBase + mac_cycles;
       foreach (lossless_ahead_bytes[i]) bound += port_time(port, lossless_ahead_bytes[i]);
       if (lower_bytes > 0) bound += port_time(port, lower_bytes);
       return bound;
@@ -1893,6 +1948,50 @@ package lub_model_pkg;
         order.push_back(current);
         heads[current]++;
       end
+    endfunction
+
+    // streams
+
+    // a queue is configured for the preemptable stream when its port is active, the mask names
+    // its priority and it is not strict
+    function stream_e configured_stream(int queue);
+      int port;
+      port = queue / NumPrios;
+      if (preempt_en && preempt_active[port] && preempt_mask[port][queue%NumPrios] && !strict[queue])
+        return STREAM_PREEMPT;
+      return STREAM_EXPRESS;
+    endfunction
+
+    // after a register write that began at from and ended at to
+    function void log_streams(longint from, longint to);
+      foreach (logged_stream[q]) begin
+        stream_e now;
+        now = configured_stream(q);
+        if (now == logged_stream[q]) continue;
+        logged_stream[q] = now;
+        stream_from[q].push_back(from);
+        stream_to[q].push_back(to);
+        stream_value[q].push_back(now);
+        if (stream_value[q].size() > 512) begin
+          stream_base[q] = stream_value[q].pop_front();
+          void'(stream_from[q].pop_front());
+          void'(stream_to[q].pop_front());
+        end
+      end
+    endfunction
+
+    // the streams a queue may have been configured for at some cycle from one cycle to another
+    function bit [NumStreams-1:0] streams_configured(int queue, longint from, longint to);
+      bit [NumStreams-1:0] allowed;
+      stream_e earlier;
+      allowed = '0;
+      earlier = stream_base[queue];
+      foreach (stream_value[queue][i]) begin
+        if (stream_to[queue][i] <= from) earlier = stream_value[queue][i];
+        else if (stream_from[queue][i] <= to) allowed[stream_value[queue][i]] = 1'b1;
+      end
+      allowed[earlier] = 1'b1;
+      return allowed;
     endfunction
 
     // multicast copy budgets

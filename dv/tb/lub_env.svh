@@ -7,14 +7,18 @@ class lub_env;
   lub_coverage coverage;
   lub_scoreboard scoreboard;
   lub_ingress_driver driver[NumPorts];
-  lub_egress_monitor monitor[NumPorts];
+  lub_mac_merge monitor[NumPorts];
   lub_pause_driver pause;
   lub_apb_driver apb;
 
   bit mcast_en;
   bit shaper_en;
   bit hist_en;
+  bit preempt_en;
   string test_name;
+
+  // the preemption counters are read by the tests that use the preemptable streams
+  bit check_txp;
 
   // watchdog
   longint max_cycles;
@@ -30,16 +34,17 @@ class lub_env;
   int last_cross_time[NumPorts];
   int last_expected;
 
-  function new(bit mcast_en, bit shaper_en, bit hist_en);
+  function new(bit mcast_en, bit shaper_en, bit hist_en, bit preempt_en = 1'b1);
     this.mcast_en = mcast_en;
     this.shaper_en = shaper_en;
     this.hist_en = hist_en;
+    this.preempt_en = preempt_en;
     max_cycles = 400000;
     stall_limit = 20000;
   endfunction
 
   function void build();
-    model = new(mcast_en, shaper_en, hist_en);
+    model = new(mcast_en, shaper_en, hist_en, preempt_en);
     coverage = new();
     scoreboard = new(model, coverage);
     pause = new(scoreboard);
@@ -173,8 +178,11 @@ class lub_env;
 
   // register calls checked against the model
   task write(bit [15:0] addr, bit [31:0] data);
+    longint start;
+    start = cycle_count;
     apb.reg_write(addr, data);
     model.write_reg(addr, data);
+    model.log_streams(start, cycle_count);
   endtask
 
   // a write of some bytes: the model keeps the others
@@ -182,11 +190,14 @@ class lub_env;
     bit [31:0] old;
     bit [31:0] mask;
     bit [31:0] merged;
+    longint start;
     for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobes[b]}};
     merged = data;
     if (model.predict_read(addr, old)) merged = (old & ~mask) | (data & mask);
+    start = cycle_count;
     apb.reg_write(addr, data, strobes);
     model.write_reg(addr, merged);
+    model.log_streams(start, cycle_count);
   endtask
 
   task read(bit [15:0] addr, output bit [31:0] data);
@@ -636,6 +647,11 @@ class lub_env;
                     expected_ports[p].tx_frames, "TX_FRAMES", p);
       check_counter(port_reg(p, PortTxBytes), expected_ports[p].tx_bytes,
                     expected_ports[p].tx_bytes, "TX_BYTES", p);
+      if (!check_txp) continue;
+      check_counter(preempt_reg(p, PreemptTxFrames), expected_ports[p].txp_frames,
+                    expected_ports[p].txp_frames, "TXP_FRAMES", p);
+      check_counter(preempt_reg(p, PreemptTxBytes), expected_ports[p].txp_bytes,
+                    expected_ports[p].txp_bytes, "TXP_BYTES", p);
     end
     foreach (expected_queues[q]) begin
       if (!queues[q]) continue;
@@ -727,6 +743,9 @@ class lub_env;
     $display("cycles %0d, register accesses %0d", cycle_count, apb.accesses);
     $display("residence stamps checked %0d, bounds checked %0d, frames delivered %0d",
              scoreboard.tuser_checked, scoreboard.bound_checked, scoreboard.delivered_frames);
+    foreach (monitor[p]) monitor[p].report();
+    if (scoreboard.stream_checked > 0)
+      $display("streams checked %0d", scoreboard.stream_checked);
     if (scoreboard.bound_unknown > 0)
       $display("bounds not known past the egress history: %0d", scoreboard.bound_unknown);
     if (error_count == 0) $display("TEST PASSED");

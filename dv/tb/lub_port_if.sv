@@ -22,6 +22,14 @@ interface lub_port_if (
   logic                  m_tvalid;
   logic                  m_tready;
 
+  // preemptable egress stream
+  logic [8*MaxBytes-1:0] pm_tdata;
+  logic [  MaxBytes-1:0] pm_tkeep;
+  logic                  pm_tlast;
+  logic [          15:0] pm_tuser;
+  logic                  pm_tvalid;
+  logic                  pm_tready;
+
   // flow control
   logic [           7:0] pause;
   logic [           7:0] xoff;
@@ -33,6 +41,7 @@ interface lub_port_if (
     s_tuser  = 1'b0;
     s_tvalid = 1'b0;
     m_tready = 1'b1;
+    pm_tready = 1'b1;
     pause    = '0;
   end
 endinterface

@@ -4,6 +4,7 @@ class lub_egress_record;
   int id;
   int length;
   bit lossless;
+  stream_e stream;
   longint present_cycle;
   longint end_cycle;
   longint in_cycle;
@@ -20,6 +21,8 @@ typedef struct {
   longint rx_drops_extra;
   longint tx_frames;
   longint tx_bytes;
+  longint txp_frames;
+  longint txp_bytes;
 } port_counts_t;
 
 typedef struct {
@@ -50,9 +53,9 @@ class lub_scoreboard;
   bit window_open;
   longint window_start;
 
-  // egress ports between a first beat and a last, and ingress frames that ended lately
-  bit egress_busy[NumPorts];
-  int egress_id[NumPorts];
+  // egress streams between a first beat and a last, and ingress frames that ended lately
+  bit egress_busy[NumPorts][NumStreams];
+  int egress_id[NumPorts][NumStreams];
   int recent_ends[$];
 
   // order checks
@@ -69,6 +72,21 @@ class lub_scoreboard;
   lub_egress_record history[NumPorts][$];
   longint pause_cycle[NumPorts][$];
   bit [7:0] pause_value[NumPorts][$];
+
+  // the stream of the last frame of each queue and the cycle its last beat was taken
+  stream_e queue_stream[NumQueues];
+
+  // first beat presented and last beat taken, by frame
+  longint start_of[int];
+  longint end_of[int];
+  longint queue_end[NumQueues];
+  int stream_checked;
+  int stream_slack;
+
+  // cycles in which a MAC held an offered express beat, as runs of cycles
+  longint held_from[NumPorts][$];
+  longint held_to[NumPorts][$];
+  bit held_trimmed[NumPorts];
 
   // residence and checks
   bit bound_check;
@@ -107,6 +125,11 @@ class lub_scoreboard;
     this.coverage = coverage;
     bound_check = 1'b1;
     bound_worst_margin = 1 << 30;
+    stream_slack = 16;
+    foreach (queue_stream[q]) begin
+      queue_stream[q] = STREAM_EXPRESS;
+      queue_end[q] = 0;
+    end
     foreach (pause_cycle[p]) begin
       pause_cycle[p].push_back(0);
       pause_value[p].push_back(8'h00);
@@ -208,9 +231,10 @@ class lub_scoreboard;
     bit may_start[NumPorts];
     credit = model.admission_slack;
     read_ids.delete();
-    foreach (egress_busy[p]) begin
-      if (!egress_busy[p]) continue;
-      if (egress_id[p] >= 0 && model.frames.exists(egress_id[p])) read_ids.push_back(egress_id[p]);
+    foreach (egress_busy[p, s]) begin
+      if (!egress_busy[p][s]) continue;
+      if (egress_id[p][s] >= 0 && model.frames.exists(egress_id[p][s]))
+        read_ids.push_back(egress_id[p][s]);
       else credit += cells_of(MaxFrame);
     end
     foreach (may_start[p]) may_start[p] = 1'b0;
@@ -313,7 +337,11 @@ class lub_scoreboard;
     last_flow_arrival.delete();
     copy_outcome.delete();
     foreach (history[p]) history[p].delete();
-    foreach (egress_busy[p]) egress_busy[p] = 1'b0;
+    foreach (egress_busy[p, s]) egress_busy[p][s] = 1'b0;
+    foreach (queue_stream[q]) begin
+      queue_stream[q] = STREAM_EXPRESS;
+      queue_end[q] = cycle_count;
+    end
     recent_ends.delete();
     foreach (histogram[c, b]) histogram[c][b] = 0;
     model.core_reset();
@@ -356,17 +384,97 @@ class lub_scoreboard;
   endfunction
 
   // egress side
-  function void egress_started(int port);
-    egress_busy[port] = 1'b1;
-    egress_id[port] = -1;
+  function void egress_started(int port, stream_e stream = STREAM_EXPRESS);
+    egress_busy[port][stream] = 1'b1;
+    egress_id[port][stream] = -1;
   endfunction
 
-  function void egress_identified(int port, int id);
-    egress_id[port] = id;
+  function void egress_identified(int port, stream_e stream, int id);
+    int other;
+    int queue;
+    egress_id[port][stream] = id;
+
+    // a queue has open frames on one stream at a time
+    other = egress_id[port][1-stream];
+    if (!egress_busy[port][1-stream] || other < 0) return;
+    queue = only_queue(id, port);
+    if (queue >= 0 && queue == only_queue(other, port)) begin
+      fail($sformatf("port %0d started frame %0d of queue %0d on the %s stream while frame %0d of that queue was open on the other",
+                     port, id, queue, stream == STREAM_EXPRESS ? "express" : "preemptable", other));
+    end
+  endfunction
+
+  // the one queue of a port that a frame can leave from, or -1
+  function int only_queue(int id, int port);
+    int found;
+    found = -1;
+    if (!model.frames.exists(id)) return -1;
+    foreach (model.frames[id].outcomes[i]) begin
+      if (model.frames[id].outcomes[i].drop != DROP_NONE) continue;
+      foreach (model.frames[id].outcomes[i].queues[j]) begin
+        int queue;
+        queue = model.frames[id].outcomes[i].queues[j];
+        if (queue / NumPrios != port) continue;
+        if (found >= 0 && found != queue) return -1;
+        found = queue;
+      end
+    end
+    return found;
+  endfunction
+
+  // MAC time: an express beat offered and not taken
+  function void express_held(int port, longint cycle);
+    if (held_to[port].size() > 0 && held_to[port][$] == cycle - 1) held_to[port][$] = cycle;
+    else begin
+      held_from[port].push_back(cycle);
+      held_to[port].push_back(cycle);
+      if (held_from[port].size() > 16384) begin
+        void'(held_from[port].pop_front());
+        void'(held_to[port].pop_front());
+        held_trimmed[port] = 1'b1;
+      end
+    end
+  endfunction
+
+  // MAC time of a port's express stream in a span of cycles, or -1 when the runs kept do not
+  // reach back that far
+  function int express_held_between(int port, longint from, longint to);
+    int total;
+    if (held_trimmed[port] && (held_from[port].size() == 0 || held_from[port][0] > from)) return -1;
+    total = 0;
+    for (int i = held_from[port].size() - 1; i >= 0; i--) begin
+      longint first;
+      longint last;
+      if (held_to[port][i] < from) break;
+      first = held_from[port][i] > from ? held_from[port][i] : from;
+      last  = held_to[port][i] < to ? held_to[port][i] : to;
+      if (last >= first) total += int'(last - first + 1);
+    end
+    return total;
+  endfunction
+
+  // a frame leaves on the stream its queue had when it was selected: the stream of the queue's
+  // previous frame if it may have been selected before that one ended, otherwise one its queue
+  // was configured for between that end and its own first beat
+  function void check_stream(int port, int queue, stream_e stream, lub_frame frame,
+                             longint present_cycle);
+    bit [NumStreams-1:0] allowed;
+    longint from;
+    from = queue_end[queue];
+    allowed = model.streams_configured(queue, from, present_cycle);
+    if (frame.last_cycle <= queue_end[queue] + stream_slack) allowed[queue_stream[queue]] = 1'b1;
+    stream_checked++;
+    if (!allowed[stream]) begin
+      fail($sformatf(
+           "port %0d sent %s from queue %0d on the %s stream, configured %s since %0d (strict %0d, PREEMPT %h)",
+           port, frame.describe(), queue, stream == STREAM_EXPRESS ? "express" : "preemptable",
+           allowed[STREAM_EXPRESS] ? "express" : "preemptable", from, model.strict[queue],
+           {model.preempt_active[port], model.preempt_mask[port]}));
+    end
   endfunction
 
   function void egress(int port, byte unsigned data[$], bit [15:0] tuser, longint present_cycle,
-                       longint end_cycle, bit backpressure);
+                       longint end_cycle, bit backpressure, stream_e stream = STREAM_EXPRESS);
     int id;
     lub_frame frame;
     lub_model_frame result;
@@ -381,7 +489,7 @@ class lub_scoreboard;
     bit chosen_in_order;
     bit bound_applies;
 
-    egress_busy[port] = 1'b0;
+    egress_busy[port][stream] = 1'b0;
     if (data.size() < 12) begin
       fail($sformatf("port %0d sent a frame of %0d bytes, too short to identify", port, data.size()
            ));
@@ -481,6 +589,12 @@ class lub_scoreboard;
       end
     end
     result.sent_queues[queue] = 1'b1;
+    result.sent_stream[queue] = stream;
+    start_of[id] = present_cycle;
+    end_of[id] = end_cycle;
+    check_stream(port, queue, stream, frame, present_cycle);
+    queue_stream[queue] = stream;
+    queue_end[queue] = end_cycle;
 
     // a frame of the commit window has as many copies as the epoch it took gives it, and a copy
     // that may have been refused counts once it is seen
@@ -493,7 +607,7 @@ class lub_scoreboard;
     result.copies_left = copies_expected(result, outcome);
     begin
       string late;
-      late = model.frame_left(result, queue, present_cycle);
+      late = model.frame_left(result, queue, end_cycle);
       if (late != "") fail($sformatf("port %0d: %s", port, late));
     end
     if (result.flushed.exists(queue)) begin
@@ -584,6 +698,7 @@ class lub_scoreboard;
     record.id = id;
     record.length = data.size();
     record.lossless = outcome.lossless;
+    record.stream = stream;
     record.present_cycle = present_cycle;
     record.end_cycle = end_cycle;
     record.in_cycle = frame.last_cycle;
@@ -683,6 +798,7 @@ class lub_scoreboard;
     int ahead[$];
     int lower;
     int bound;
+    int mac;
     longint residence;
     lower = 0;
 
@@ -700,19 +816,25 @@ class lub_scoreboard;
         else if (other.length > lower) lower = other.length;
       end
     end
-    bound = model.residence_bound(record.port, ahead, lower);
+    mac = express_held_between(record.port, record.in_cycle, record.present_cycle);
+    if (mac < 0) begin
+      bound_unknown++;
+      return;
+    end
+    bound = model.residence_bound(record.port, ahead, lower, mac);
     record.bound = bound;
     residence = record.present_cycle - record.in_cycle;
     bound_checked++;
     if (bound - residence < bound_worst_margin) bound_worst_margin = bound - residence;
     if (residence > bound) begin
       fail($sformatf(
-           "port %0d sent lossless frame %0d (%0d bytes) after %0d cycles, bound %0d",
+           "port %0d sent lossless frame %0d (%0d bytes) after %0d cycles, bound %0d with %0d cycles of MAC time",
            record.port,
            record.id,
            record.length,
            residence,
-           bound
+           bound,
+           mac
            ));
     end
   endfunction
@@ -957,8 +1079,13 @@ class lub_scoreboard;
         queues[queue].enq_frames++;
         queues[queue].deq_frames++;
         if (outcome.entry.kind == KIND_UNICAST) queues[queue].enq_bytes += result.length;
-        ports[queue/NumPrios].tx_frames++;
-        ports[queue/NumPrios].tx_bytes += result.length;
+        if (result.sent_stream.exists(queue) && result.sent_stream[queue] == STREAM_PREEMPT) begin
+          ports[queue/NumPrios].txp_frames++;
+          ports[queue/NumPrios].txp_bytes += result.length;
+        end else begin
+          ports[queue/NumPrios].tx_frames++;
+          ports[queue/NumPrios].tx_bytes += result.length;
+        end
 
         // a frame of the commit window that either epoch sends from this port names either queue
         foreach (result.outcomes[i]) begin

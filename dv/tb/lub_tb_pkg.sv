@@ -21,7 +21,7 @@ package lub_tb_pkg;
   `include "lub_coverage.svh"
   `include "lub_scoreboard.svh"
   `include "lub_ingress_driver.svh"
-  `include "lub_egress_monitor.svh"
+  `include "lub_mac_merge.svh"
   `include "lub_pause_driver.svh"
   `include "lub_apb_driver.svh"
   `include "lub_sequences.svh"

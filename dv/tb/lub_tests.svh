@@ -363,8 +363,8 @@ class lub_test_pause_mid_frame extends lub_test;
     // wait for a priority 5 frame in the middle of the wire
     forever begin
       @(posedge env.ctrl_vif.clk);
-      if (env.monitor[out_port].data.size() > 2000) begin
-        pcp = env.monitor[out_port].data[14];
+      if (env.monitor[out_port].express.data.size() > 2000) begin
+        pcp = env.monitor[out_port].express.data[14];
         if (pcp[7:5] == 5) break;
       end
     end
@@ -387,7 +387,7 @@ class lub_test_pause_mid_frame extends lub_test;
       fail($sformatf("port %0d started %0d frames of paused priority 5", out_port, late));
     if (others == 0)
       fail($sformatf("port %0d sent nothing of other priorities during the pause", out_port));
-    if (env.monitor[out_port].aborted != 0) fail("a frame was cut by the pause");
+    if (env.monitor[out_port].express.aborted != 0) fail("a frame was cut by the pause");
     env.coverage.sample_event(EVENT_PAUSE_HELD_FRAME);
     env.pause.set_bit(out_port, 5, 1'b0);
     env.stall_ok = 1'b0;

@@ -33,6 +33,7 @@ class lub_test_drr_long extends lub_test;
 
   lub_drr_port uplink;
   lub_drr_port downlink;
+  lub_drr_port extra[$];
   int windows;
   bit feeding;
   bit sampling;
@@ -115,8 +116,9 @@ class lub_test_drr_long extends lub_test;
   // QUEUE_FRAMES of every queue under test, sampled through the windows
   task sample_backlog();
     bit [31:0] value;
-    lub_drr_port targets[2];
+    lub_drr_port targets[$];
     targets = '{uplink, downlink};
+    foreach (extra[i]) targets.push_back(extra[i]);
     while (sampling) begin
       foreach (targets[t]) begin
         for (int i = 0; i < targets[t].queues.size(); i++) begin
@@ -126,6 +128,9 @@ class lub_test_drr_long extends lub_test;
       end
       env.cycles(4096);
     end
+  endtask
+
+  virtual task configure_streams();
   endtask
 
   // a few frames in every queue under test
@@ -323,6 +328,7 @@ class lub_test_drr_long extends lub_test;
     env.apply_plan(env.plan);
     configure(uplink, 4'd3);
     configure(downlink, 4'd2);
+    configure_streams();
 
     // the DU egress takes beats at about its line rate, so that the RU ports oversubscribe it
     env.monitor[uplink.port].set_ready(50);
@@ -344,6 +350,7 @@ class lub_test_drr_long extends lub_test;
     join_none
     wait_backlog(uplink);
     wait_backlog(downlink);
+    foreach (extra[i]) wait_backlog(extra[i]);
     env.pause.set(uplink.port, 8'h00);
     env.pause.set(downlink.port, 8'h00);
     release_cycle = cycle_count;
@@ -376,6 +383,7 @@ class lub_test_drr_long extends lub_test;
 
     evaluate(uplink, first_start);
     evaluate(downlink, first_start);
+    foreach (extra[i]) evaluate(extra[i], first_start);
     env.check_counters(10'h3FF, env.queues_of(10'h108));
     env.check_empty(env.queues_of(10'h108));
   endtask

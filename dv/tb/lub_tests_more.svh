@@ -814,7 +814,17 @@ class lub_test_recfg_random extends lub_test_more;
     int staged;
     bit [9:0] mask;
     bit [31:0] value;
+    int preempt_percent;
+    int preempt_writes;
     if (!$value$plusargs("RECFG_OPS=%d", operations)) operations = 1000;
+
+    // with RECFG_PREEMPT, that percentage of the operations are PREEMPT writes of a random port
+    if (!$value$plusargs("RECFG_PREEMPT=%d", preempt_percent)) preempt_percent = 0;
+    preempt_writes = 0;
+    if (preempt_percent > 0) begin
+      env.check_txp = 1'b1;
+      foreach (env.monitor[p]) env.monitor[p].add_frag_size = $urandom_range(3);
+    end
     env.max_cycles = 400000 + longint'(operations) * 6000;
     env.default_plan(1'b0);
     env.write(RegLosslessClasses, 32'h80);
@@ -835,6 +845,15 @@ class lub_test_recfg_random extends lub_test_more;
     refused = 0;
     worst_cross = 0;
     while (committed < operations) begin
+      if (preempt_percent > 0 && $urandom_range(99) < preempt_percent) begin
+        int port;
+        port = $urandom_range(NumPorts - 1);
+        env.write(preempt_reg(port, PreemptCfg),
+                  {23'd0, $urandom_range(3) != 0, 8'($urandom_range(255))});
+        preempt_writes++;
+        env.cycles($urandom_range(200));
+        continue;
+      end
       staged = 0;
       mask = 10'($urandom_range(1023)) & 10'($urandom_range(1023));
       for (int tries = 0; tries < 8 && staged < 1 + $urandom_range(2); tries++) begin
@@ -890,6 +909,7 @@ class lub_test_recfg_random extends lub_test_more;
     $display("METRIC recfg_random_refused=%0d", refused);
     $display("METRIC recfg_random_cycles=%0d", cycle_count - start);
     $display("METRIC recfg_random_worst_cross=%0d", worst_cross);
+    $display("METRIC recfg_random_preempt_writes=%0d", preempt_writes);
     loading = 1'b0;
     env.drain(400000);
     expect_no_lossless_drops();

@@ -171,7 +171,7 @@ class lub_test_review_pause_after_select extends lub_test_review;
 
   // bytes of the frame on the wire of RU port 0 not yet taken by the MAC
   function int wire_bytes_left(int size);
-    return env.monitor[0].presented ? size - env.monitor[0].data.size() : 0;
+    return env.monitor[0].express.presented ? size - env.monitor[0].express.data.size() : 0;
   endfunction
 
   // a 9,216-byte lossy frame on the wire of RU port 0, a lossless frame enqueued behind it
@@ -179,7 +179,7 @@ class lub_test_review_pause_after_select extends lub_test_review;
     big = flow_frame(lossy, 9216);
     strict = flow_frame(lossless, 512);
     env.driver[8].put(big);
-    while (!(env.monitor[0].presented && env.monitor[0].data.size() >= 64))
+    while (!(env.monitor[0].express.presented && env.monitor[0].express.data.size() >= 64))
       @(posedge env.ctrl_vif.clk);
     env.driver[8].put(strict);
     wait (env.scoreboard.sent.exists(strict.id));

@@ -3,7 +3,8 @@
 module tb #(
     parameter bit MCAST_EN  = 1'b1,
     parameter bit SHAPER_EN = 1'b1,
-    parameter bit HIST_EN   = 1'b1
+    parameter bit HIST_EN   = 1'b1,
+    parameter bit PREEMPT_EN = 1'b1
 );
   import lub_model_pkg::*;
   import lub_tb_pkg::*;
@@ -44,6 +45,12 @@ module tb #(
   logic [NumRu-1:0][15:0] ru_m_tuser;
   logic [NumRu-1:0] ru_m_tvalid;
   logic [NumRu-1:0] ru_m_tready;
+  logic [NumRu-1:0][8*RuBytes-1:0] ru_pm_tdata;
+  logic [NumRu-1:0][RuBytes-1:0] ru_pm_tkeep;
+  logic [NumRu-1:0] ru_pm_tlast;
+  logic [NumRu-1:0][15:0] ru_pm_tuser;
+  logic [NumRu-1:0] ru_pm_tvalid;
+  logic [NumRu-1:0] ru_pm_tready;
   logic [NumRu-1:0][7:0] ru_pause;
   logic [NumRu-1:0][7:0] ru_xoff;
   logic [1:0][8*DuBytes-1:0] du_s_tdata;
@@ -58,6 +65,12 @@ module tb #(
   logic [1:0][15:0] du_m_tuser;
   logic [1:0] du_m_tvalid;
   logic [1:0] du_m_tready;
+  logic [1:0][8*DuBytes-1:0] du_pm_tdata;
+  logic [1:0][DuBytes-1:0] du_pm_tkeep;
+  logic [1:0] du_pm_tlast;
+  logic [1:0][15:0] du_pm_tuser;
+  logic [1:0] du_pm_tvalid;
+  logic [1:0] du_pm_tready;
   logic [1:0][7:0] du_pause;
   logic [1:0][7:0] du_xoff;
 
@@ -74,6 +87,12 @@ module tb #(
     assign port[p].m_tuser = ru_m_tuser[p];
     assign port[p].m_tvalid = ru_m_tvalid[p];
     assign ru_m_tready[p] = port[p].m_tready;
+    assign port[p].pm_tdata = {{(8 * (DuBytes - RuBytes)) {1'b0}}, ru_pm_tdata[p]};
+    assign port[p].pm_tkeep = {{(DuBytes - RuBytes) {1'b0}}, ru_pm_tkeep[p]};
+    assign port[p].pm_tlast = ru_pm_tlast[p];
+    assign port[p].pm_tuser = ru_pm_tuser[p];
+    assign port[p].pm_tvalid = ru_pm_tvalid[p];
+    assign ru_pm_tready[p] = port[p].pm_tready;
     assign ru_pause[p] = port[p].pause;
     assign port[p].xoff = ru_xoff[p];
   end
@@ -91,6 +110,12 @@ module tb #(
     assign port[NumRu+d].m_tuser = du_m_tuser[d];
     assign port[NumRu+d].m_tvalid = du_m_tvalid[d];
     assign du_m_tready[d] = port[NumRu+d].m_tready;
+    assign port[NumRu+d].pm_tdata = du_pm_tdata[d];
+    assign port[NumRu+d].pm_tkeep = du_pm_tkeep[d];
+    assign port[NumRu+d].pm_tlast = du_pm_tlast[d];
+    assign port[NumRu+d].pm_tuser = du_pm_tuser[d];
+    assign port[NumRu+d].pm_tvalid = du_pm_tvalid[d];
+    assign du_pm_tready[d] = port[NumRu+d].pm_tready;
     assign du_pause[d] = port[NumRu+d].pause;
     assign port[NumRu+d].xoff = du_xoff[d];
   end
@@ -102,7 +127,8 @@ module tb #(
   lub_top #(
       .MCAST_EN (MCAST_EN),
       .SHAPER_EN(SHAPER_EN),
-      .HIST_EN  (HIST_EN)
+      .HIST_EN  (HIST_EN),
+      .PREEMPT_EN(PREEMPT_EN)
   ) dut (
 `endif
       .clk_i        (clk),
@@ -119,6 +145,12 @@ module tb #(
       .ru_m_tuser_o (ru_m_tuser),
       .ru_m_tvalid_o(ru_m_tvalid),
       .ru_m_tready_i(ru_m_tready),
+      .ru_pm_tdata_o (ru_pm_tdata),
+      .ru_pm_tkeep_o (ru_pm_tkeep),
+      .ru_pm_tlast_o (ru_pm_tlast),
+      .ru_pm_tuser_o (ru_pm_tuser),
+      .ru_pm_tvalid_o(ru_pm_tvalid),
+      .ru_pm_tready_i(ru_pm_tready),
       .ru_pause_i   (ru_pause),
       .ru_xoff_o    (ru_xoff),
       .du_s_tdata_i (du_s_tdata),
@@ -133,6 +165,12 @@ module tb #(
       .du_m_tuser_o (du_m_tuser),
       .du_m_tvalid_o(du_m_tvalid),
       .du_m_tready_i(du_m_tready),
+      .du_pm_tdata_o (du_pm_tdata),
+      .du_pm_tkeep_o (du_pm_tkeep),
+      .du_pm_tlast_o (du_pm_tlast),
+      .du_pm_tuser_o (du_pm_tuser),
+      .du_pm_tvalid_o(du_pm_tvalid),
+      .du_pm_tready_i(du_pm_tready),
       .du_pause_i   (du_pause),
       .du_xoff_o    (du_xoff),
       .pclk_i       (pclk),
@@ -166,6 +204,25 @@ module tb #(
         port[p].m_tlast
     ))
     else fail($sformatf("port %0d egress beat changed before it was taken", p));
+
+    preempt_held_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n)
+        port[p].pm_tvalid && !port[p].pm_tready |=> port[p].pm_tvalid && $stable(
+        port[p].pm_tdata
+    ) && $stable(
+        port[p].pm_tkeep
+    ) && $stable(
+        port[p].pm_tlast
+    ))
+    else fail($sformatf("port %0d preemptable beat changed before it was taken", p));
+
+    preempt_known_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].pm_tvalid))
+    else fail($sformatf("port %0d preemptable tvalid unknown", p));
+
+    preempt_idle_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) !PREEMPT_EN |-> !port[p].pm_tvalid)
+    else fail($sformatf("port %0d preemptable tvalid high in a build without preemption", p));
 
     egress_known_a :
     assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].m_tvalid))
@@ -248,7 +305,7 @@ module tb #(
 
   initial begin
     if (!$value$plusargs("TEST=%s", name)) name = "smoke_ul";
-    env = new(MCAST_EN, SHAPER_EN, HIST_EN);
+    env = new(MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN);
     env.test_name = name;
     env.ctrl_vif = ctrl;
     env.apb_vif = apb;
@@ -265,8 +322,8 @@ module tb #(
     env.build();
     test = make_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
-    $display("running %s, multicast %0d shaper %0d histogram %0d", name, MCAST_EN, SHAPER_EN,
-             HIST_EN);
+    $display("running %s, multicast %0d shaper %0d histogram %0d preemption %0d", name, MCAST_EN,
+             SHAPER_EN, HIST_EN, PREEMPT_EN);
     test.run();
   end
 endmodule

@@ -1,2 +1,3 @@
 -F ../../rtl/lub_lean.f
+-GPREEMPT_EN=0
 -F bench.f
