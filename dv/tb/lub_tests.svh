@@ -1118,6 +1118,7 @@ endclass
 `include "lub_tests_cov.svh"
 `include "lub_tests_vcases.svh"
 `include "lub_tests_drr.svh"
+`include "lub_tests_preempt.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1341,6 +1342,10 @@ function automatic lub_test make_test(string name, lub_env env);
     return make_vholds_test(name, env);
     "hold_staged_removal", "mcast_residence_uplink": return make_vcases_test(name, env);
     "drr_long": return make_drr_test(name, env);
+    "pre_remap_stall", "pre_early_last", "pre_strict_pause", "pre_mac_modes", "pre_commit_25g",
+        "pre_throughput", "pre_drr_shares", "pre_reset_core", "pre_reset_reg", "pre_drain",
+        "pre_registers":
+    return make_preempt_test(name, env);
     default: return null;
   endcase
 endfunction
