@@ -1,12 +1,12 @@
 Lubumbashi-TM verification plan
 ===============================
 
-The top-level testbench drives every port of ``lub_top`` and checks what comes out against a transaction-level reference model written from the Lubumbashi-TM interface specification and its register map. It knows the block only through its ports and registers. The same testbench compiles for the full build and for the lean build (MCAST_EN, SHAPER_EN and HIST_EN at 0), and it runs on the simulator and on Verilator 5.052, which is used for line and branch coverage.
+The top-level testbench drives every port of ``lub_top`` and checks what comes out against a transaction-level reference model written from the Lubumbashi-TM interface specification and its register map. It knows the block only through its ports and registers. The same testbench compiles for the full build and for the lean build (MCAST_EN, SHAPER_EN, HIST_EN and PREEMPT_EN at 0), and it runs on the simulator and on Verilator 5.052, which is used for line and branch coverage.
 
 Testbench
 ---------
 
-The top module ``tb`` instantiates ``lub_top`` with the three build parameters, a core clock of 2.5 ns and an asynchronous register clock of 7 ns. Every run starts the design from a random state and runs with assertions on. The components are classes in ``lub_tb_pkg`` on virtual interfaces.
+The top module ``tb`` instantiates ``lub_top`` with the four build parameters, a core clock of 2.5 ns and an asynchronous register clock of 7 ns. Every run starts the design from a random state and runs with assertions on. The components are classes in ``lub_tb_pkg`` on virtual interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -15,11 +15,13 @@ The top module ``tb`` instantiates ``lub_top`` with the three build parameters, 
    * - Component
      - Function
    * - ``lub_port_if``
-     - One per port: ingress and egress AXI4-Stream, pause input and XOFF output, sized for the 512-bit ports.
+     - One per port: ingress, express egress and preemptable egress AXI4-Stream, pause input and XOFF output, sized for the 512-bit ports.
    * - ``lub_ingress_driver``
      - One per port. Sends frames at line rate with 20 bytes of wire overhead per frame (7.8125 bytes per cycle on RU ports, 31.25 on DU ports), or faster for stress. Honours tready and, when asked, XOFF of the frame's priority at frame starts. Inserts idle beats inside frames.
-   * - ``lub_egress_monitor``
-     - One per port. Collects frames, checks tkeep and tuser beat by beat, and drives tready, always high by default and random in backpressure runs.
+   * - ``lub_mac_merge``
+     - One per port, a model of the MAC merge sublayer described below. Drives the tready of both egress streams, always high on an idle express stream by default and random in backpressure runs.
+   * - ``lub_stream_sink``
+     - Two per port, one for each egress stream. Collects frames, checks tkeep and tuser beat by beat, and hands each frame with its stream to the scoreboard when its last beat is taken.
    * - ``lub_pause_driver``
      - Drives the pause inputs and records every change for the pause checks.
    * - ``lub_apb_driver``
@@ -39,21 +41,46 @@ The top module ``tb`` instantiates ``lub_top`` with the three build parameters, 
 
 Each frame carries the ingress port and a unique frame number in its source MAC address, so that every egress frame is matched to its stimulus. After every core reset each ingress driver sends one short frame first, which the model expects to be discarded and counted in RX_ERRORS.
 
+MAC merge sublayer
+------------------
+
+``lub_mac_merge`` stands for the MAC merge sublayer of IEEE 802.3br at each egress port. It carries one frame at a time on its wire. An express frame goes first, then a preemptable frame that was preempted, then a new preemptable frame. It takes a preemptable beat only while it sends that frame's fragment, and an express beat only while no fragment is being sent, so the express tready is held low while a fragment is finished. In the default mode it preempts the preemptable frame when an express beat is offered and the fragment sent has reached 64 x (1 + addFragSize) bytes, and never once it has taken the frame's last beat. It does not know the length of the rest of the frame, so the rule of IEEE 802.3br that the last fragment must also reach 64 bytes is not applied. Frames reach the scoreboard in the order of their last beats, which is their order of completion on the wire.
+
+With ``line_rate`` set, the MAC takes beats only while the bytes waiting for the wire stay within two beats, and the wire moves 7.8125 bytes a cycle on an RU port and 31.25 on a DU port. Every frame costs its length plus 20 bytes, and each preemption adds 24 bytes (the 4-byte mCRC of the fragment, 8 bytes of preamble, SMD-C and fragment count before the continuation, and 12 bytes of gap). Without ``line_rate`` it takes beats as fast as the block offers them, which is how the tests of release 1.0 run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Knob
+     - Effect
+   * - ``mode``
+     - MAC_PREEMPT (the default), MAC_NO_PREEMPT (an express frame waits for the end of the preemptable frame), or MAC_EARLY_LAST (while an express frame waits, the rest of the preemptable frame is taken at once, so its last beat is taken early, and nothing is preempted).
+   * - ``add_frag_size``
+     - addFragSize, 0 to 3.
+   * - ``line_rate``
+     - Beats taken at line rate, as above.
+   * - ``ready_percent``, ``preempt_ready_percent``
+     - Random tready of both streams, or of the preemptable stream alone.
+
+Immediate assertions in the class check its own rules: no express beat inside a fragment, no preemptable beat outside one, and no preemption of a frame that is not open. It counts per port the cycles in which an express beat is offered and not taken, which the scoreboard adds to the residence bound as MAC time.
+
 Reference model
 ---------------
 
-``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. The removal of a flow entry gives one hold for each distinct destination of its port's PCP entries as staged for the commit, which parks only the frames whose PCP names that destination. A log row of a flow entry staged and removed again before the commit is taken as such a removal, with the queues of the port's committed PCP table as its old queues. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
+``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, whose fences count a frame once its last beat has been taken on either stream, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. The removal of a flow entry gives one hold for each distinct destination of its port's PCP entries as staged for the commit, which parks only the frames whose PCP names that destination. A log row of a flow entry staged and removed again before the commit is taken as such a removal, with the queues of the port's committed PCP table as its old queues. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame. It keeps PREEMPT of every port, and for every queue the streams it has been configured for since the last core reset, with each change in force from some cycle of its register write.
 
 Checks
 ------
 
 * Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port. Every copy of a multicast frame comes from the classification of its first copy, and the frame must send as many copies as that classification gives.
 * Frames of one ingress port leave each queue in their arrival order, and frames of one flow leave each port in their arrival order. A frame the model expects to be admitted and that another frame of its queue overtakes is reported as lost.
-* The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat.
-* A lossless frame in a strict queue leaves within its bound: 40 cycles plus the port time of the lossless frames that were on the port or ahead of it, plus the port time of the longest lower-class frame on the wire after it arrived. The check is skipped while the port is paused or backpressured.
+* The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat, on either stream.
+* A frame leaves on the stream of its queue's previous frame when it may have been selected before that frame ended, and otherwise on a stream its queue was configured for (PREEMPT, STRICT and PREEMPT_EN) between that end, or its own arrival if later, and its first beat. A frame never starts on one stream while a frame of its queue is open on the other.
+* A lossless frame in a strict queue leaves within its bound: 40 cycles plus the port time of the lossless frames that were on the port or ahead of it, plus the port time of the longest lower-class frame on either stream after it arrived, plus the MAC time of the port's express stream from its arrival to its first beat. The check is skipped while the port is paused or under random backpressure.
 * No frame of a priority starts while that priority was paused for the whole time in which the frame could have started.
 * Egress tkeep is all ones except on the last beat, tuser is zero after the first beat, an egress beat is held until taken, and no ingress port is ready during a core reset (assertions in ``tb``).
-* After the traffic has drained, every frame the model admits has left, and the counters RX_FRAMES, RX_BYTES, RX_ERRORS, RX_DROPS, TX_FRAMES, TX_BYTES, ENQ_FRAMES, DEQ_FRAMES, DROP_FRAMES and ENQ_BYTES match the model, and FREE_CELLS, CHARGED_CELLS, QUEUE_DEPTH and QUEUE_FRAMES show an empty buffer.
+* After the traffic has drained, every frame the model admits has left, and the counters RX_FRAMES, RX_BYTES, RX_ERRORS, RX_DROPS, TX_FRAMES, TX_BYTES (express frames), TXP_FRAMES, TXP_BYTES (preemptable frames, in the tests that use them), ENQ_FRAMES, DEQ_FRAMES, DROP_FRAMES and ENQ_BYTES match the model, and FREE_CELLS, CHARGED_CELLS, QUEUE_DEPTH and QUEUE_FRAMES show an empty buffer.
 * Register read-back of configuration registers matches the model, and so does STAGE_STATUS.LOG_COUNT after every staging command.
 * The residence-time histogram bins match the stamps of the frames sent, by class, in the tests that end with the common close (smoke, pause_mid_frame, shaper, stage_errors). They read zero in the lean build.
 * No XOFF bit of a lossy class is ever set.
@@ -237,6 +264,39 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - cov_abort_load, lean_cov_abort_load
      - Every RU port at line rate with 64-byte frames, and the DU ports at half their line rate with frames of any size. Thirty-two staging commands (new keys and keys of the traffic) are issued, and the entries are aborted 200 cycles after the load has started, and followed by a commit of nothing under the load. Then 16 new flow entries are staged and committed under the load, so that the completion replays the log, and a commit of nothing follows.
      - Ingress tready never low on a loaded port, classification of the later frames under the restored and the replayed bank, the residence bound of the lossless frames, the time of each abort (``METRIC abort_cycles_*``), no lossless drop, counters and an empty buffer.
+   * - pre_remap_stall
+     - Flow 0x0100 of RU port 0 remapped from preemptable queue 65 to preemptable queue 66 of DU port 8 while express traffic of three RU ports preempts its last old frame (9,216 bytes), and queue 66 moved to express by a PREEMPT write right after the commit. The MAC of port 8 runs at line rate.
+     - The first new frame of the flow starts after the last old one has ended, crossing time.
+   * - pre_early_last
+     - Eight rounds on RU port 0 with its MAC in MAC_EARLY_LAST: a long preemptable frame F1 of queue 2, an express frame of queue 5 while F1 is open, then queue 2 moved to express (soon after, later, or after F1's last beat was taken) and its next frame F2.
+     - F2 starts after F1 has ended, at least one last beat taken early.
+   * - pre_strict_pause
+     - Lossless frames of strict queue 71 among lossy frames of preemptable priorities 0 to 3 on DU port 8, from eight RU ports, with the mask of priority 7 set halfway. Then priority 1 paused while priorities 1 and 2 arrive on the preemptable stream.
+     - Residence bound with MAC time on enough lossless frames, no lossless drop, 90 % or more of the priority 2 frames sent during the pause.
+   * - pre_no_preempt, pre_frag3
+     - The lossless load of pre_strict_pause with the MAC of port 8 in MAC_NO_PREEMPT, or with addFragSize 3.
+     - Residence bound with MAC time, no preemption and some express MAC time in the first, preemptions in the second.
+   * - pre_commit_25g
+     - A 9,216-byte preemptable frame to RU port 0 preempted by 9,216-byte express frames, a commit naming port 0 while both are open, then more frames on both streams and a drain of port 0 by a commit.
+     - Crossing within 1,300 cycles for both commits, no frame cut, zero QUEUE_DEPTH of the port's queues and 16,384 FREE_CELLS after the drain.
+   * - pre_recfg_random
+     - recfg_random with 300 operations and ``+RECFG_PREEMPT=20``, which makes one operation in five a PREEMPT write of a random port (ACTIVE three times in four, a random mask), with a random addFragSize on every MAC.
+     - As recfg_random, with TXP_FRAMES and TXP_BYTES.
+   * - pre_throughput
+     - throughput with PREEMPT at ACTIVE and mask 0x0F on every port, the MACs preempting without the line-rate limit.
+     - As throughput (99.5 % of the offered bytes on each DU port, both streams together), preemptable frames on every port.
+   * - pre_drr_shares
+     - drr_long (one window) with priorities 0 and 1 of DU port 8 and both round-robin queues of RU port 3 preemptable, so that DU port 8 has two round-robin queues on each stream.
+     - The shares of drr_long within each stream.
+   * - pre_reset_core, pre_reset_reg
+     - Random traffic on every port with four preemptable priorities and line-rate MACs, and the core or the register domain reset alone once both streams of a port are in the middle of a frame. A PREEMPT write in the first register cycle after the core reset, or a PREEMPT read in the first cycle after the register reset.
+     - PSLVERR for the early write, PREEMPT and the TXP counters at zero after the core reset, PREEMPT unchanged by the register reset, counters and an empty buffer.
+   * - pre_drain
+     - Large frames from every RU port to a preemptable and an express queue of DU port 8, and the port disabled by a commit once both of its streams are in the middle of a frame.
+     - No frame cut, the MAC idle soon after the applied epoch, no frame started after it, an empty buffer, and traffic again once the port is enabled.
+   * - pre_registers, lean_pre_registers
+     - PREEMPT of every port written with its reserved bits set and with byte strobes, then traffic with four preemptable priorities on every port.
+     - Reset values and read-back against the model, TXP counters, preemptable frames on both DU ports; in the lean build every PREEMPT and TXP register reads zero and every frame is express.
 
 The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
 
