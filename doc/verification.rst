@@ -76,7 +76,7 @@ Checks
 * Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port. Every copy of a multicast frame comes from the classification of its first copy, and the frame must send as many copies as that classification gives.
 * Frames of one ingress port leave each queue in their arrival order, and frames of one flow leave each port in their arrival order. A frame the model expects to be admitted and that another frame of its queue overtakes is reported as lost.
 * The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat, on either stream.
-* A frame leaves on the stream of its queue's previous frame when it may have been selected before that frame ended, and otherwise on a stream its queue was configured for (PREEMPT, STRICT and PREEMPT_EN) between that end, or its own arrival if later, and its first beat. A frame never starts on one stream while a frame of its queue is open on the other.
+* A queue is selected only while its stream is the configured one (PREEMPT, STRICT and PREEMPT_EN), so a frame leaves on a stream its queue was configured for at some cycle from 16 cycles before its arrival to its first beat. A frame never starts on one stream while a frame of its queue is open on the other.
 * A lossless frame in a strict queue leaves within its bound: 40 cycles plus the port time of the lossless frames that were on the port or ahead of it, plus the port time of the longest lower-class frame on either stream after it arrived, plus the MAC time of the port's express stream from its arrival to its first beat. The check is skipped while the port is paused or under random backpressure.
 * No frame of a priority starts while that priority was paused for the whole time in which the frame could have started.
 * Egress tkeep is all ones except on the last beat, tuser is zero after the first beat, an egress beat is held until taken, and no ingress port is ready during a core reset (assertions in ``tb``).

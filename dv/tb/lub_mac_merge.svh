@@ -249,8 +249,9 @@ class lub_mac_merge;
     pace = !line_rate || backlog <= 2 * bytes_per_beat * 128;
 
     // what the wire carries next: an express frame goes first, then the preemptable frame left
-    // off, then a new one
-    if (sending == WIRE_IDLE) begin
+    // off, then a new one. Right after an express frame the next one may not be offered yet, so
+    // the preemptable stream waits a cycle.
+    if (sending == WIRE_IDLE && !(express_taken && vif.m_tlast)) begin
       if (express_valid && !express_taken) start_wire(WIRE_EXPRESS);
       else if (preempt_open) begin
         sending = WIRE_PREEMPT;

@@ -73,13 +73,9 @@ class lub_scoreboard;
   longint pause_cycle[NumPorts][$];
   bit [7:0] pause_value[NumPorts][$];
 
-  // the stream of the last frame of each queue and the cycle its last beat was taken
-  stream_e queue_stream[NumQueues];
-
   // first beat presented and last beat taken, by frame
   longint start_of[int];
   longint end_of[int];
-  longint queue_end[NumQueues];
   int stream_checked;
   int stream_slack;
 
@@ -126,10 +122,6 @@ class lub_scoreboard;
     bound_check = 1'b1;
     bound_worst_margin = 1 << 30;
     stream_slack = 16;
-    foreach (queue_stream[q]) begin
-      queue_stream[q] = STREAM_EXPRESS;
-      queue_end[q] = 0;
-    end
     foreach (pause_cycle[p]) begin
       pause_cycle[p].push_back(0);
       pause_value[p].push_back(8'h00);
@@ -338,10 +330,6 @@ class lub_scoreboard;
     copy_outcome.delete();
     foreach (history[p]) history[p].delete();
     foreach (egress_busy[p, s]) egress_busy[p][s] = 1'b0;
-    foreach (queue_stream[q]) begin
-      queue_stream[q] = STREAM_EXPRESS;
-      queue_end[q] = cycle_count;
-    end
     recent_ends.delete();
     foreach (histogram[c, b]) histogram[c][b] = 0;
     model.core_reset();
@@ -453,16 +441,15 @@ class lub_scoreboard;
     return total;
   endfunction
 
-  // a frame leaves on the stream its queue had when it was selected: the stream of the queue's
-  // previous frame if it may have been selected before that one ended, otherwise one its queue
-  // was configured for between that end and its own first beat
+  // a queue is selected only while its stream is the configured one, so a frame leaves on a
+  // stream its queue was configured for between its arrival and its first beat; stream_slack
+  // covers the cycles the design takes to see a change
   function void check_stream(int port, int queue, stream_e stream, lub_frame frame,
                              longint present_cycle);
     bit [NumStreams-1:0] allowed;
     longint from;
-    from = queue_end[queue];
+    from = frame.last_cycle - stream_slack;
     allowed = model.streams_configured(queue, from, present_cycle);
-    if (frame.last_cycle <= queue_end[queue] + stream_slack) allowed[queue_stream[queue]] = 1'b1;
     stream_checked++;
     if (!allowed[stream]) begin
       fail($sformatf(
@@ -593,8 +580,6 @@ class lub_scoreboard;
     start_of[id] = present_cycle;
     end_of[id] = end_cycle;
     check_stream(port, queue, stream, frame, present_cycle);
-    queue_stream[queue] = stream;
-    queue_end[queue] = end_cycle;
 
     // a frame of the commit window has as many copies as the epoch it took gives it, and a copy
     // that may have been refused counts once it is seen

@@ -224,7 +224,7 @@ class lub_test_pre_early_last extends lub_test_preempt;
     if (env.monitor[0].early_lasts == 0) fail("the MAC never took a last beat early");
     expect_preemptable_frames(10'h001, 1'b0);
     report_macs();
-    env.check_counters(10'h300, env.queues_of(10'h001));
+    env.check_counters(10'h301, env.queues_of(10'h001));
     env.check_empty(env.queues_of(10'h001));
   endtask
 endclass
