@@ -57,12 +57,14 @@ drr-long:
 	python3 dv/run_tests.py -j 1 --filter '^drr_long$$' --plusargs '+DRR_WINDOWS=$(DRR_WINDOWS)' \
 	  --timeout $(DRR_TIMEOUT)
 
-# recfg_random over the 1,000 operations of the requirement, outside CI
+# recfg_random over the 1,000 operations of the requirement, outside CI; RECFG_PREEMPT=20 makes
+# one operation in five a PREEMPT write
 RECFG_OPS ?= 1000
+RECFG_PREEMPT ?= 0
 RECFG_TIMEOUT ?= 1800
 recfg-long:
-	python3 dv/run_tests.py -j 1 --filter '^recfg_random$$' --plusargs '+RECFG_OPS=$(RECFG_OPS)' \
-	  --timeout $(RECFG_TIMEOUT)
+	python3 dv/run_tests.py -j 1 --filter '^recfg_random$$' \
+	  --plusargs '+RECFG_OPS=$(RECFG_OPS) +RECFG_PREEMPT=$(RECFG_PREEMPT)' --timeout $(RECFG_TIMEOUT)
 
 mutants:
 	@$(TIMED) dv/mutants/run.sh

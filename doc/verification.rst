@@ -332,7 +332,7 @@ Targets
      - recfg_random with ``+RECFG_OPS=1000`` (``make recfg-long``)
      - none in 1,000 committed operations (102 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,160 cycles (``make recfg-long``, revision 63bba68)
 
-The test list runs recfg_random with 500 operations to keep the suite short, and ``make recfg-long`` runs it with 1,000.
+The test list runs recfg_random with 500 operations to keep the suite short, and ``make recfg-long`` runs it with 1,000. ``make recfg-long RECFG_PREEMPT=20`` makes one operation in five a PREEMPT write, as pre_recfg_random does with 300.
 
 Cover points
 ------------
