@@ -286,8 +286,8 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - throughput with PREEMPT at ACTIVE and mask 0x0F on every port, the MACs preempting without the line-rate limit.
      - As throughput (99.5 % of the offered bytes on each DU port, both streams together), preemptable frames on every port.
    * - pre_drr_shares
-     - drr_long (one window) with priorities 0 and 1 of DU port 8 and both round-robin queues of RU port 3 preemptable, so that DU port 8 has two round-robin queues on each stream.
-     - The shares of drr_long within each stream.
+     - drr_long (one window) with every priority of DU port 8 preemptable, so that its four round-robin queues share the preemptable stream beside strict express queues, and priority 5 of RU port 3 preemptable beside its two round-robin queues on the express stream. Express goes first on the wire, so the round robins of one stream are measured on each port.
+     - The shares of drr_long on each stream, preemptable frames on port 8.
    * - pre_reset_core, pre_reset_reg
      - Random traffic on every port with four preemptable priorities and line-rate MACs, and the core or the register domain reset alone once both streams of a port are in the middle of a frame. A PREEMPT write in the first register cycle after the core reset, or a PREEMPT read in the first cycle after the register reset.
      - PSLVERR for the early write, PREEMPT and the TXP counters at zero after the core reset, PREEMPT unchanged by the register reset, counters and an empty buffer.

@@ -137,13 +137,19 @@ class lub_mac_merge;
   longint wire_bytes;
 
   function new(virtual lub_port_if vif, int port, lub_scoreboard scoreboard);
+    string state;
     this.vif = vif;
     this.port = port;
     this.scoreboard = scoreboard;
     bytes_per_beat = port < NumRu ? 8 : 64;
     rate = port < NumRu ? 1000 : 4000;
+
+    // the sinks are made without drawing on the caller's random state, so that the frames of
+    // every test stay those it had with one monitor object per port
+    state = process::self().get_randstate();
     express = new(port, STREAM_EXPRESS, scoreboard);
     preempt = new(port, STREAM_PREEMPT, scoreboard);
+    process::self().set_randstate(state);
     mode = MAC_PREEMPT;
     add_frag_size = 0;
     line_rate = 1'b0;

@@ -33,7 +33,6 @@ class lub_test_drr_long extends lub_test;
 
   lub_drr_port uplink;
   lub_drr_port downlink;
-  lub_drr_port extra[$];
   int windows;
   bit feeding;
   bit sampling;
@@ -116,9 +115,8 @@ class lub_test_drr_long extends lub_test;
   // QUEUE_FRAMES of every queue under test, sampled through the windows
   task sample_backlog();
     bit [31:0] value;
-    lub_drr_port targets[$];
+    lub_drr_port targets[2];
     targets = '{uplink, downlink};
-    foreach (extra[i]) targets.push_back(extra[i]);
     while (sampling) begin
       foreach (targets[t]) begin
         for (int i = 0; i < targets[t].queues.size(); i++) begin
@@ -350,7 +348,6 @@ class lub_test_drr_long extends lub_test;
     join_none
     wait_backlog(uplink);
     wait_backlog(downlink);
-    foreach (extra[i]) wait_backlog(extra[i]);
     env.pause.set(uplink.port, 8'h00);
     env.pause.set(downlink.port, 8'h00);
     release_cycle = cycle_count;
@@ -383,7 +380,6 @@ class lub_test_drr_long extends lub_test;
 
     evaluate(uplink, first_start);
     evaluate(downlink, first_start);
-    foreach (extra[i]) evaluate(extra[i], first_start);
     env.check_counters(10'h3FF, env.queues_of(10'h108));
     env.check_empty(env.queues_of(10'h108));
   endtask

@@ -402,21 +402,26 @@ class lub_test_pre_throughput extends lub_test_throughput;
   endtask
 endclass
 
-// byte-deficit shares within each stream: priorities 0 and 1 of DU port 8 preemptable, 2 and 3
-// express, both round-robin queues of RU port 3 preemptable
+// byte-deficit shares within each stream: the four round-robin queues of DU port 8 on its
+// preemptable stream, beside strict express queues, and the two of RU port 3 on its express
+// stream, beside preemptable priority 5. A MAC serves express first, so a backlogged express
+// round robin would leave nothing to measure on the preemptable stream of the same port.
 class lub_test_pre_drr_shares extends lub_test_drr_long;
   function new(lub_env env);
-    lub_drr_port express;
     super.new(env);
     env.check_txp = 1'b1;
-    uplink  = new(8, '{64, 65}, '{1536, 2560});
-    express = new(8, '{66, 67}, '{3584, 4608});
-    extra.push_back(express);
   endfunction
 
   task configure_streams();
-    env.write(preempt_reg(8, PreemptCfg), 32'h103);
-    env.write(preempt_reg(3, PreemptCfg), 32'h103);
+    env.write(preempt_reg(8, PreemptCfg), 32'h1FF);
+    env.write(preempt_reg(3, PreemptCfg), 32'h120);
+  endtask
+
+  task body();
+    super.body();
+    $display("METRIC preempt_port8_frames=%0d", env.monitor[8].preempt.frames_seen);
+    if (env.monitor[8].preempt.frames_seen == 0)
+      fail("port 8 sent no frame on its preemptable stream");
   endtask
 endclass
 
