@@ -76,7 +76,7 @@ Checks
 * Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port. Every copy of a multicast frame comes from the classification of its first copy, and the frame must send as many copies as that classification gives.
 * Frames of one ingress port leave each queue in their arrival order, and frames of one flow leave each port in their arrival order. A frame the model expects to be admitted and that another frame of its queue overtakes is reported as lost.
 * The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat, on either stream.
-* A queue is selected only while its stream is the configured one (PREEMPT, STRICT and PREEMPT_EN), so a frame leaves on a stream its queue was configured for at some cycle from 16 cycles before its arrival to its first beat. A frame never starts on one stream while a frame of its queue is open on the other.
+* A queue is selected only while its stream is the configured one (PREEMPT, STRICT and PREEMPT_EN), so a frame leaves on a stream that its queue (either queue, for a frame of a commit window) was configured for at some cycle from 16 cycles before its arrival to its first beat. A frame never starts on one stream while a frame of its queue is open on the other.
 * A lossless frame in a strict queue leaves within its bound: 40 cycles plus the port time of the lossless frames that were on the port or ahead of it, plus the port time of the longest lower-class frame on either stream after it arrived, plus the MAC time of the port's express stream from its arrival to its first beat. The check is skipped while the port is paused or under random backpressure.
 * No frame of a priority starts while that priority was paused for the whole time in which the frame could have started.
 * Egress tkeep is all ones except on the last beat, tuser is zero after the first beat, an egress beat is held until taken, and no ingress port is ready during a core reset (assertions in ``tb``).
@@ -283,7 +283,7 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - recfg_random with 300 operations and ``+RECFG_PREEMPT=20``, which makes one operation in five a PREEMPT write of a random port (ACTIVE three times in four, a random mask), with a random addFragSize on every MAC.
      - As recfg_random, with TXP_FRAMES and TXP_BYTES.
    * - pre_throughput
-     - throughput with PREEMPT at ACTIVE and mask 0x0F on every port, the MACs preempting without the line-rate limit.
+     - throughput with PREEMPT at ACTIVE on every port, mask 0x0F on the DU ports and one of the two downlink priorities of each RU port, the MACs preempting without the line-rate limit.
      - As throughput (99.5 % of the offered bytes on each DU port, both streams together), preemptable frames on every port.
    * - pre_drr_shares
      - drr_long (one window) with every priority of DU port 8 preemptable, so that its four round-robin queues share the preemptable stream beside strict express queues, and priority 5 of RU port 3 preemptable beside its two round-robin queues on the express stream. Express goes first on the wire, so the round robins of one stream are measured on each port.

@@ -442,20 +442,33 @@ class lub_scoreboard;
   endfunction
 
   // a queue is selected only while its stream is the configured one, so a frame leaves on a
-  // stream its queue was configured for between its arrival and its first beat; stream_slack
-  // covers the cycles the design takes to see a change
-  function void check_stream(int port, int queue, stream_e stream, lub_frame frame,
+  // stream that one of its possible queues on the port was configured for between its arrival
+  // and its first beat; stream_slack covers the cycles the design takes to see a change
+  function void check_stream(int port, lub_model_frame result, stream_e stream, lub_frame frame,
                              longint present_cycle);
     bit [NumStreams-1:0] allowed;
     longint from;
+    int queues[$];
     from = frame.last_cycle - stream_slack;
-    allowed = model.streams_configured(queue, from, present_cycle);
+    allowed = '0;
+    foreach (result.outcomes[i]) begin
+      if (result.outcomes[i].drop != DROP_NONE) continue;
+      if (copy_outcome.exists(result.id) && copy_outcome[result.id] != result.outcomes[i]) continue;
+      foreach (result.outcomes[i].queues[j]) begin
+        int queue;
+        queue = result.outcomes[i].queues[j];
+        if (queue / NumPrios != port) continue;
+        queues.push_back(queue);
+        allowed |= model.streams_configured(queue, from, present_cycle);
+      end
+    end
     stream_checked++;
     if (!allowed[stream]) begin
       fail($sformatf(
-           "port %0d sent %s from queue %0d on the %s stream, configured %s since %0d (strict %0d, PREEMPT %h)",
-           port, frame.describe(), queue, stream == STREAM_EXPRESS ? "express" : "preemptable",
-           allowed[STREAM_EXPRESS] ? "express" : "preemptable", from, model.strict[queue],
+           "port %0d sent %s from queues %p on the %s stream, configured %s since %0d (strict %0d, PREEMPT %h)",
+           port, frame.describe(), queues, stream == STREAM_EXPRESS ? "express" : "preemptable",
+           allowed[STREAM_EXPRESS] ? "express" : "preemptable", from,
+           queues.size() > 0 ? model.strict[queues[0]] : 0,
            {model.preempt_active[port], model.preempt_mask[port]}));
     end
   endfunction
@@ -579,7 +592,7 @@ class lub_scoreboard;
     result.sent_stream[queue] = stream;
     start_of[id] = present_cycle;
     end_of[id] = end_cycle;
-    check_stream(port, queue, stream, frame, present_cycle);
+    check_stream(port, result, stream, frame, present_cycle);
 
     // a frame of the commit window has as many copies as the epoch it took gives it, and a copy
     // that may have been refused counts once it is seen

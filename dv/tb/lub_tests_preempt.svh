@@ -156,8 +156,8 @@ class lub_test_pre_remap_stall extends lub_test_preempt;
     for (int i = 0; i < 6; i++) new_frames.push_back(put_frame(flow, 64 + 200 * i));
     env.wait_applied(env.epoch);
     env.check_cross(0);
-    env.wait_drivers_idle();
     loading = 1'b0;
+    env.wait_drivers_idle();
     env.drain();
     begin
       longint old_end;
@@ -388,9 +388,10 @@ class lub_test_pre_throughput extends lub_test_throughput;
     env.check_txp = 1'b1;
   endfunction
 
+  // every RU port gets downlink priorities r and r + 1, of which r is preemptable
   task body();
     for (int p = 0; p < NumPorts; p++) begin
-      env.write(preempt_reg(p, PreemptCfg), 32'h10F);
+      env.write(preempt_reg(p, PreemptCfg), p < NumRu ? 32'h100 | (1 << p) : 32'h10F);
     end
     super.body();
     for (int p = 0; p < NumPorts; p++) begin
