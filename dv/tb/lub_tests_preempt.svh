@@ -147,9 +147,21 @@ class lub_test_pre_remap_stall extends lub_test_preempt;
       load(10'h00E);
     join_none
     for (int i = 0; i < 6; i++) old_frames.push_back(put_frame(flow, i == 5 ? 9216 : 1518));
-    wait_preempt_bytes(8, 2048, old_frames[$].id, 40000);
+    wait_preempt_bytes(8, 1024, old_frames[$].id, 40000);
 
-    // remap and PREEMPT write while the last old frame is open
+    // remap and PREEMPT write while the last old frame is preempted by an express frame
+    begin
+      longint start;
+      start = cycle_count;
+      while (!(env.monitor[8].sending == WIRE_EXPRESS && env.monitor[8].preempt_open &&
+               env.monitor[8].preempt.identified) && cycle_count - start < 20000) begin
+        env.cycles(1);
+      end
+      if (env.monitor[8].sending != WIRE_EXPRESS || !env.monitor[8].preempt_open)
+        fail("the last old frame of the flow was never preempted by express traffic");
+      $display("METRIC pre_remap_stall_preempted_at=%0d bytes=%0d", cycle_count,
+               env.monitor[8].preempt.data.size());
+    end
     env.stage_flow(0, 'h0100, KIND_UNICAST, 66, 2, 0, error);
     env.commit(10'h001, error, COMMIT_OK);
     set_preempt(8, 8'h02);
