@@ -1,4 +1,4 @@
-// tests of the express and preemptable streams
+// helpers of the tests of both egress streams
 class lub_test_preempt extends lub_test_more;
   function new(lub_env env);
     super.new(env);
@@ -118,7 +118,7 @@ class lub_test_preempt extends lub_test_more;
   endfunction
 endclass
 
-// P1: flow 0x0100 of RU port 0 is remapped from preemptable queue 65 to preemptable queue 66 of
+// flow 0x0100 of RU port 0 is remapped from preemptable queue 65 to preemptable queue 66 of
 // DU port 8 while express traffic stalls its last old frame; a PREEMPT write then moves queue 66
 // to express. The new frames must wait for the old frame to end on the wire.
 class lub_test_pre_remap_stall extends lub_test_preempt;
@@ -189,7 +189,7 @@ class lub_test_pre_remap_stall extends lub_test_preempt;
   endtask
 endclass
 
-// P2: the MAC of RU port 0 takes the last beat of a preemptable frame F1 of queue 2 early while
+// the MAC of RU port 0 takes the last beat of a preemptable frame F1 of queue 2 early while
 // an express frame of queue 5 arrives; queue 2 is then moved to express, and its next frame F2
 // must not pass F1
 class lub_test_pre_early_last extends lub_test_preempt;
@@ -241,7 +241,7 @@ class lub_test_pre_early_last extends lub_test_preempt;
   endtask
 endclass
 
-// P3: PREEMPT sets the mask bit of strict queue 71's priority under load, with the residence
+// PREEMPT sets the mask bit of strict queue 71's priority under load, with the residence
 // check; then a pause of preemptable priority 1 on DU port 8 must not hold back priority 2
 class lub_test_pre_strict_pause extends lub_test_preempt;
   function new(lub_env env);
@@ -292,7 +292,7 @@ class lub_test_pre_strict_pause extends lub_test_preempt;
   endtask
 endclass
 
-// P4: the MAC without preemption, or with addFragSize 3, and the residence bound with MAC time
+// the MAC without preemption, or with addFragSize 3, and the residence bound with MAC time
 class lub_test_pre_mac_modes extends lub_test_preempt;
   function new(lub_env env);
     super.new(env);
@@ -320,7 +320,7 @@ class lub_test_pre_mac_modes extends lub_test_preempt;
   endtask
 endclass
 
-// P5: a commit names RU port 0 while a 9,216-byte preemptable frame there is preempted by a
+// a commit names RU port 0 while a 9,216-byte preemptable frame there is preempted by a
 // 9,216-byte express frame under express load; then port 0 is drained
 class lub_test_pre_commit_25g extends lub_test_preempt;
   function new(lub_env env);
