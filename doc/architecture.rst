@@ -84,6 +84,7 @@ Unit notes
 * The read counts are 16 arrays of 1,024 x 4 bits, one per buffer bank. Each is at the 4,096-bit line and kept in registers, so a second read and write port costs a read multiplexer and write enables, not a two-port macro. The read engine's releases and the walker's cells each have a lane with its own port. A cell reached by both lanes in one cycle is counted twice by the release lane, which alone writes and frees it. Each lane frees on its own free port of the direction, so with multicast the walker's frees of discarded frames pass through the walk lane too.
 * The charge identity of a cell carries a multicast flag, so the cells of a multicast frame count in MC_CELLS and leave the queue depths alone while they are still charged to the budgets of the lowest member's queue.
 * Admission decides each cell on counts that do not yet hold the charges decided in the cycle before, and adds those charges itself by comparing the queue, group and port-priority of the two registered charges with those of the cell. The counters take the registered charges one cycle after the decision, so the carve, XOFF and the status registers see the same counts as with an update in the decision cycle.
+* Both directions can drop a lossless frame in the same cycle. Admission queues these drops for the LOSSLESS_DROP interrupt and reports them one per cycle, with at most 65,535 pending, beyond which further drops are not counted.
 * The queue manager decides whether a frame parks on a remap hold, and which released side list is appended next, one cycle ahead, against the hold state of the enqueue cycle. The enqueue of a frame or a side list therefore starts from registers.
 * The carve visits the queue minimums, reservations, headroom limits, pools and headroom region in turn, two cycles each, so a pass takes 362 cycles. A growth therefore waits up to a pass even when its pool has room, and up to two when its pool or the region must grow first, because those come last.
 * Remap holds park every frame of the held flow whose epoch is not older than the hold's, so a further commit cannot let the flow pass its parked frames. The epochs are compared in serial order on 16 bits, so the commit check refuses a commit while a hold 32,768 or more epochs old stands, rather than widening the epoch.

@@ -317,6 +317,8 @@ The hardest units have testbenches of their own, each with an independent model 
      - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap, holds from a queue to a group and from a group to a queue, a move to a group that reaches the old queue and needs no hold, removals that give one hold for each distinct queue or group and class of the port's staged PCP entries with the set of PCPs that name it, a removal committed with a PCP entry of its port, a destination among the old queues that gives no hold, removal holds counted against REMAP_FULL, and the wait of the application on holds whose new queues include a disabled queue.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
      - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies, the reservation raised while lossy copies hold the descriptors, the copy state set by the XOFF threshold alone, and a port at the reset copy budgets fed by both DU ports, with no lossless copy refused while its port-priority's copy state is clear), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words, and the application of a commit that disables the new queue of a standing remap hold, which waits until the hold has ended, while a commit that disables another queue does not.
+   * - adm_drop_pulses
+     - A one-cell lossless frame without budget dropped in each direction in every cycle for 70,000 cycles, then none: the lossless-drop output against a model of its pulse queue in every cycle, through the limit of the pending count and the drain of the pulses after the last drop.
    * - tx_dl_copies
      - Forty lossless frames of 64 to 1,600 bytes, each linked as a copy to all eight RU ports in one cycle while the ports are idle and the buffer takes every read at once: every copy's first beat leaves within 15 cycles of the offer (start, read and first beat, and one cycle for each other copy selected ahead), and the cells are returned after the last copy has read them.
    * - tx_ul_paused_priority, tx_dl_paused_priority

@@ -47,6 +47,7 @@ package adm_tb_pkg;
   class adm_expect;
     lub_cell_ev_t ev;
     logic [CELL_W-1:0] data;
+    bit lossless_drop;
   endclass
 
   // accounting written from the admission rules, independent of the design
@@ -496,6 +497,7 @@ package adm_tb_pkg;
         end else begin
           exp.ev.drop = DROP_NONE;
         end
+        exp.lossless_drop = (exp.ev.drop == DROP_BUDGET) && frame_acct[port].lossless;
       end
       return exp;
     endfunction
@@ -528,6 +530,8 @@ package adm_tb_pkg;
     int errors;
     int cycle;
     int lossless_pulses;
+    // lossless frames dropped for budget in the cycle just observed
+    int cycle_lossless_drops;
     int written[BUDGET_HEADROOM+1];
     int aborted[DROP_DISABLED+1];
     int xoff_probe_port;
@@ -540,6 +544,7 @@ package adm_tb_pkg;
       errors = 0;
       cycle = 0;
       lossless_pulses = 0;
+      cycle_lossless_drops = 0;
       xoff_probe_port = 0;
       xoff_probe_cls = 7;
       always_ready = 0;
@@ -689,6 +694,9 @@ package adm_tb_pkg;
         return;
       end
       exp = expected[dir].pop_front();
+      if (exp.lossless_drop) begin
+        cycle_lossless_drops++;
+      end
       if (ev.abort !== exp.ev.abort || ev.drop !== exp.ev.drop || ev.hdr !== exp.ev.hdr ||
           ev.res !== exp.ev.res) begin
         fail($sformatf(
@@ -757,6 +765,7 @@ package adm_tb_pkg;
     endfunction
 
     function void observe();
+      cycle_lossless_drops = 0;
       for (int d = 0; d < int'(NUM_DIRS); d++) begin
         if (vif.in_valid[d] && vif.in_ready[d]) begin
           adm_expect exp;

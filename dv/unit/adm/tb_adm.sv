@@ -570,6 +570,104 @@ module tb_adm;
     env.wait_carved("base partition again");
   endtask
 
+  // model of the lossless-drop pulse queue
+  localparam int DROP_PENDING_MAX = 65_535;
+  localparam int DROP_FLOOD_CYCLES = 70_000;
+
+  int drop_pending;
+  int drop_clipped;
+  bit drop_mismatch;
+
+  task automatic drop_step();
+    bit pulse;
+    int next;
+    env.step();
+    pulse = drop_pending != 0;
+    if (vif.lossless_drop !== pulse) begin
+      env.fail($sformatf(
+               "lossless drop output %0b with %0d drops pending", vif.lossless_drop, drop_pending));
+      drop_mismatch = 1;
+    end
+    next = drop_pending + env.cycle_lossless_drops - int'(pulse);
+    if (next > DROP_PENDING_MAX) begin
+      drop_clipped += next - DROP_PENDING_MAX;
+      next = DROP_PENDING_MAX;
+    end
+    drop_pending = next;
+  endtask
+
+  // one-cell lossless frames without budget into both directions in every cycle, past the
+  // limit of the pending drops, then the pulses drained
+  task automatic drop_pulses();
+    lub_dest_t ul_dest;
+    lub_dest_t dl_dest;
+    int waited;
+    int expected_pulses;
+    int pulses;
+    drop_pending = 0;
+    drop_clipped = 0;
+    drop_mismatch = 0;
+    env.always_ready = 1;
+    env.idle_percent = 0;
+
+    // the reset partition carves no minimum, reservation or headroom
+    waited = 0;
+    while (vif.part_pending && waited < 5000) begin
+      drop_step();
+      waited++;
+    end
+    if (vif.part_pending) begin
+      env.fail("drop pulses: partition still pending");
+      return;
+    end
+
+    // flood
+    ul_dest = env.dest(DEST_UNICAST, 71, 7);
+    dl_dest = env.dest(DEST_UNICAST, 7, 7);
+    repeat (DROP_FLOOD_CYCLES) begin
+      env.add(0, 1, ul_dest);
+      env.add(8, 1, dl_dest);
+      drop_step();
+      if (drop_mismatch) return;
+      if (vif.in_valid !== '1 || vif.in_ready !== '1) begin
+        env.fail("drop flood: a cell was not taken in its cycle");
+        return;
+      end
+    end
+    waited = 0;
+    while (env.busy() && waited < 100) begin
+      drop_step();
+      if (drop_mismatch) return;
+      waited++;
+    end
+    if (env.busy()) begin
+      env.fail("drop flood: cells still in the pipelines");
+      return;
+    end
+    if (env.model.lossless_drops != 2 * DROP_FLOOD_CYCLES) begin
+      env.fail($sformatf("drop flood: %0d lossless drops in the model", env.model.lossless_drops));
+    end
+    if (drop_clipped == 0) begin
+      env.fail("drop flood: the pending drops never reached their limit");
+    end
+
+    // drain
+    expected_pulses = drop_pending;
+    pulses = 0;
+    repeat (expected_pulses + 16) begin
+      drop_step();
+      if (drop_mismatch) return;
+      pulses += int'(vif.lossless_drop);
+    end
+    $display("lossless drop pulses after the flood: %0d, expected %0d, %0d drops over the limit",
+             pulses, expected_pulses, drop_clipped);
+    if (pulses != expected_pulses) begin
+      env.fail($sformatf("drop drain: %0d pulses, expected %0d", pulses, expected_pulses));
+    end
+    env.always_ready = 0;
+    env.idle_percent = 20;
+  endtask
+
   initial begin
     env = new(vif);
     set_config(env.model);
@@ -590,24 +688,30 @@ module tb_adm;
     repeat (4) @(negedge clk);
     vif.rst_n = 1'b1;
 
-    env.load(base_partition());
-    env.wait_carved("base partition");
-    mixed_traffic();
-    lossy_pressure();
-    xoff_hysteresis();
-    shrink_minimum();
-    shared_contention();
-    pool_usage();
-    copy_budgets();
-    copy_resv_raise();
-    copy_reset_budgets();
+    if ($test$plusargs("DROP_PULSES")) begin
+      drop_pulses();
+    end else begin
+      env.load(base_partition());
+      env.wait_carved("base partition");
+      mixed_traffic();
+      lossy_pressure();
+      xoff_hysteresis();
+      shrink_minimum();
+      shared_contention();
+      pool_usage();
+      copy_budgets();
+      copy_resv_raise();
+      copy_reset_budgets();
+    end
 
     env.settle("end");
     env.check_status("end");
     if (env.model.charged != 0 || vif.charged_cells != '0) begin
       env.fail("cells left charged at the end");
     end
-    env.report();
+    if (!$test$plusargs("DROP_PULSES")) begin
+      env.report();
+    end
     if (env.errors == 0) begin
       $display("TEST PASSED");
     end else begin
