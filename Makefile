@@ -18,7 +18,7 @@ TEST_ARGS ?=
 
 # the checks of ci run side by side on CI_JOBS slots, the longest first, and the runners take
 # their further slots from the jobserver of this make, so that the checks share one count.
-# The mutants run after them, because the equivalence check of one row needs most of the memory.
+# The mutants run after them.
 CI_JOBS ?= $(shell nproc)
 ci:
 	@status=0; \

@@ -45,13 +45,11 @@ run_one() {
     FAIL*"exit "* | FAIL*"no pass line"*) status="killed" ;;
     *) status="error: ${result:-test $test did not run}" ;;
   esac
-  if [ "$status" = survived ] && [[ "$waiver" =~ ^equivalent\ over\ ([0-9]+)\ cycles ]]; then
-    if dv/mutants/equiv.sh "$file" "$target" "$old" "$new" "${BASH_REMATCH[1]}" > "$copy/equiv.log" 2>&1; then
+  if [ "$status" = survived ] && [[ "$waiver" == equivalent,* ]]; then
+    if python3 dv/mutants/equiv.py "$id" > "$copy/equiv.log" 2>&1; then
       status="$waiver"
-    elif grep -q 'proof did fail' "$copy/equiv.log"; then
-      status="survived, not equivalent over ${BASH_REMATCH[1]} cycles"
     else
-      status="survived, the equivalence check over ${BASH_REMATCH[1]} cycles did not finish"
+      status="survived, not proved equivalent: $(tail -n 1 "$copy/equiv.log")"
     fi
   elif [ "$status" = survived ] && [ -n "$waiver" ]; then
     status="waived, $waiver"
@@ -60,7 +58,7 @@ run_one() {
 }
 
 # at most two survivors may be waived, each with its reason in the last column
-waivers=$(grep -v -P '^(#|id\t|\s*$)' "$table" | awk -F'\t' '$7 != "" && $7 !~ /^equivalent over /' | wc -l)
+waivers=$(grep -v -P '^(#|id\t|\s*$)' "$table" | awk -F'\t' '$7 != "" && $7 !~ /^equivalent, /' | wc -l)
 if [ "$waivers" -gt 2 ]; then
   echo "mutants: $waivers waivers, at most 2 are allowed"
   exit 1
@@ -78,10 +76,20 @@ mkdir -p build/mutants
 python3 dv/jobs.py -j "$jobs" bash -c 'run_row "$1"' _ {} <<< "$rows"
 
 killed=0
+proved=0
+waived=0
 other=0
 while IFS=$'\t' read -r id _; do
   cat "build/mutants/$id.result"
-  if grep -q -E ": (killed|waived, .*|equivalent over .*) \(" "build/mutants/$id.result"; then killed=$((killed + 1)); else other=$((other + 1)); fi
+  if grep -q -E ": killed \(" "build/mutants/$id.result"; then
+    killed=$((killed + 1))
+  elif grep -q -E ": equivalent, .* \(" "build/mutants/$id.result"; then
+    proved=$((proved + 1))
+  elif grep -q -E ": waived, .* \(" "build/mutants/$id.result"; then
+    waived=$((waived + 1))
+  else
+    other=$((other + 1))
+  fi
 done <<< "$rows"
-echo "mutants: $killed killed or waived, $other not killed"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $other not killed"
 test "$other" -eq 0
