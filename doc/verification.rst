@@ -363,6 +363,35 @@ Coverage
 
 ``make coverage`` builds the testbenches under Verilator with line and user coverage, runs the top-level tests on both builds and one test of each unit testbench, merges the data and reports line and branch coverage of ``rtl/`` and the cover-point bins. It fails below 90 % of lines or branches, when a cover point cannot be measured, or when any step cannot run. Its exclusions, each with a reason, and the tests it leaves out are listed beside it in dv/coverage.
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows are deliberate test bugs, never switches in the design. They were drawn by ``dv/mutants/draw.sh``, which picks lines of each unit with shuf, half of them in control logic, and gives each line the first fault of a fixed list of operators that fits it. A row is killed when its test fails, the testbench's cycle watchdog included. A build error or a run stopped at the runner's time limit is no kill. At most two rows may be waived, each with its reason in the table.
+
+A row whose test passes is proved equivalent or counts as a failure. ``dv/mutants/equiv.py`` renames every module of the mutated copy and instantiates the module named for the row in ``dv/mutants/equiv.tsv`` twice on the same inputs. Yosys gives it the forward cone of the mutated register, through logic and registers. A register named ``*_q`` outside that cone has the same next state in both copies, so the mutated copy takes it from the original, and the logic that then has the same inputs in both copies is merged. Outputs outside the cone are equal for the same reason. The script asserts in every cycle that the outputs in the cone match, that the registers in the cone match, and a condition under which the mutated register may differ. SymbiYosys proves the assertions by k-induction from the state after a reset, and the reset stays a free input, so the proof covers every input sequence, later resets included. The condition is the argument for the row, written so that the solver checks it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Row
+     - Fault
+     - Outcome
+   * - m005
+     - The lossless-drop pulse queue of lub_adm loses its saturation and wraps to zero past 65,535 pending drops.
+     - Killed by adm_drop_pulses, which drops a lossless frame in each direction in every cycle for 70,000 cycles.
+   * - m011
+     - The hold-pending flag of lub_recfg_holds resets to one.
+     - Waived. The flag may differ only while no commit check runs or in the check's first cycle, and every check clears it before its decision reads it. The induction proof of this argument at the ports of lub_recfg (``python3 dv/mutants/equiv.py m011``) is not run in CI, because the flag reaches the commit decision and with it most registers of the unit, which leaves the solver a large problem (see Known issues).
+   * - m016
+     - The last-cell flag of the read register of lub_tx_engine resets to one.
+     - Proved equivalent at the ports of lub_tx_engine. The flag may differ only while the read register is empty, and every read loads it.
+   * - m032
+     - The valid flag of the hold check's match stage of lub_recfg_holds resets to one.
+     - Proved equivalent at the ports of lub_recfg_holds. The flag may differ only while its key matches no hold, which is the case after a reset.
+
+Every row drawn is still in the table. A row follows its text when a change moves or reformats it, and the scripts apply it to the one line that holds that text. Two rows changed otherwise. m015 was drawn on the strict-priority pop of the transmit port, with its ``||`` turned into ``&&``. The per-queue selected-frame FIFOs removed that line, and the row was moved, with the same fault, to the pop line that replaced it (``|`` turned into ``&``), where tx_dl kills it. m030 survived all_ports and got a test of its own, merge_backpressure, which kills it. Before adm_drop_pulses and the proofs above, m005 and m011 were waived, and m016 and m032 were called equivalent by a miter bounded to 24 and 5 cycles from reset, which proved nothing past that depth. That bounded check has been removed. ``make mutants`` ends with the counts of rows killed, proved equivalent, waived and not killed, and fails on any row not killed, proved or waived.
+
 Gate-level simulation
 ---------------------
 
@@ -534,8 +563,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - make ci misses the aim of half an hour on two cores. A clean-clone .ci/run of revision 63bba68 held to two processors, with other heavy jobs on the other six, took 80 minutes, of which make coverage took 76 minutes side by side with make formal (40 minutes) and make test (24 minutes), and make mutants 4 minutes after them. On eight processors a clean-clone run of revision 2f7d55e took 28 minutes, which meets the aim there.
      - About half of the processor time is make coverage, most of it in the constraint solver that Verilator starts for ``randomize()`` and in the builds of the top-level testbench, and another quarter is make formal. Nothing was dropped or shortened to reach these times.
    * - \-
-     - The equivalence check of mutant m032 needs more than 8.6 GB of memory, so make ci runs make mutants after the other checks. It reached 14.2 GB before the kernel stopped it in the clean-clone run of revision 63bba68, while an equivalence job of make eqcheck held 10 GB of the machine's 23 GB, and that row then failed. It passed in the clean-clone run of revision 2f7d55e, which had the machine alone. The job slots count processors, not memory.
-     - The check is a bounded proof over the whole unit. Running the checks side by side raises the peak memory of make ci.
+     - Mutant m011 (the reset value of the hold-pending flag of lub_recfg_holds) is waived, the one waiver of the mutant table. The induction proof of its argument at the ports of lub_recfg (``python3 dv/mutants/equiv.py m011``) had no answer after 20 minutes of solver time, where the proofs of m016 and m032 take about 2 seconds and 2 minutes.
+     - The flag reaches the commit decision, so the cone that the proof must keep equal in both copies holds most registers of the unit, the fences of every hold among them. The argument is written in the table and in the condition of the proof.
    * - \-
      - Verilator 5.052 gives no count to the case arms of the old-value function ``local_old`` of lub_csr_regs, each of which leaves the function by ``return``, and counts its body once at time zero. These arms read zero and are excluded from make coverage.
      - A fault of the coverage simulator. A print in a copy of the unit showed cov_csr taking all six register arms with partial strobes in the same run whose counters stayed at zero, and a small module outside the design showed the same for case and if arms. The decode functions of the register package, whose arms also return, are counted. They are called inside always blocks, while local_old is called from a continuous assignment, and whether that is what sets it apart was not checked.
