@@ -1,16 +1,5 @@
 #!/usr/bin/env python3
-"""Unbounded equivalence of a mutant by induction.
-
-usage: equiv.py ID
-
-Row ID of mutants.tsv gives the fault and row ID of equiv.tsv the module that is compared and
-the condition under which its one differing register may differ. The mutated copy of the tree
-has every module renamed with a _mutant suffix, and a generated harness instantiates both
-modules on the same inputs. It asserts in every cycle that the outputs are equal, that every
-register named *_q is equal except the free one, and the condition. SymbiYosys proves the
-assertions by k-induction from a reset, so the mutant is equivalent at the module's ports for
-every input sequence, later resets included.
-"""
+"""usage: equiv.py ID, for a row of mutants.tsv that has a row in equiv.tsv"""
 
 import json
 import os
