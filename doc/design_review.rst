@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases numbered R1 to R5, and a review of the multicast copy budgets and of the remap holds of multicast destinations added M1 to M9. The table keeps each fault they could show, its severity, the change made, and the test or run that covers it. A test named here is described in the verification plan, whose known-issues list says which of them do not yet pass.
+The architecture was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases numbered R1 to R5, a review of the multicast copy budgets and of the remap holds of multicast destinations added M1 to M9, and a review of frame preemption added P1 to P5. The table keeps each fault they could show, its severity, the change made, and the test or run that covers it. A test named here is described in the verification plan, whose known-issues list says which of them do not yet pass.
 
 .. list-table::
    :header-rows: 1
@@ -142,3 +142,28 @@ The architecture was reviewed before design work by reviewers who had no part in
      - lossless loss
      - The reset budgets are now 512, 256 and 256, and the copy state of XOFF is also set when PP_COPIES reaches the XOFF threshold of PP_THRESH.
      - adm_smoke
+   * - P1
+     - Flow f is remapped between two preemptable queues of port 8. The fence passes when f's last old frame starts. Express traffic then holds that frame mid-way, a PREEMPT write moves the new queue to the express stream, and f's first new frame goes out whole before the old one ends.
+     - reorder
+     - The fences of a remap hold count frames that have ended on the wire, been returned or been flushed, so either queue may change stream while the hold stands.
+     - pre_remap_stall, pre_recfg_random, recfg_fence_end
+   * - P2
+     - A queue moves from the preemptable to the express stream after the MAC has taken the last beat of its frame F1 with bytes still to send. An express frame of another queue then preempts F1, and the queue's next frame F2 passes the rest of F1.
+     - reorder
+     - The interface requires that the MAC merge sublayer never preempts a frame whose last beat it has accepted, so a frame has ended once its last beat is taken. The testbench's MAC model follows and asserts this rule.
+     - pre_early_last
+   * - P3
+     - A lossless strict priority set preemptable waits without limit behind a backlogged lossy express priority, and a paused lossless preemptable frame selected ahead of another lossless frame blocks it.
+     - missed target, hang of an unpaused priority
+     - Strict queues always use the express stream, and the per-queue selected-frame FIFOs stay, so pause holds back only its own queue on either stream.
+     - pre_strict_pause
+   * - P4
+     - With the MAC not preempting, a started 9,216-byte preemptable frame and a started lossy express frame both delay a lossless express frame by about 2,360 cycles, where the bound allows 1,222.
+     - missed target
+     - An ACTIVE bit per port, set by software from the MAC's verification, without which the port uses its express stream alone. The bound keeps its form, and cycles in which the MAC holds the express tready low while a beat is offered are added as MAC time.
+     - pre_no_preempt, pre_frag3
+   * - P5
+     - A commit names a 25G port while a 9,216-byte preemptable frame is preempted by a 9,216-byte express frame. Both streams reach a frame boundary only after about 2,360 cycles, and under steady express load never.
+     - missed target
+     - Egress crossing needs only the express stream at a frame boundary, the preemptable stream counts as crossed at the commit, and for a disabled port APPLIED_EPOCH also waits until no frame is open on either stream.
+     - pre_commit_25g, pre_drain, recfg_open_wait
