@@ -1,9 +1,15 @@
 #!/usr/bin/env bash
-# usage: draw.sh UNIT COUNT TEST
+# usage: draw.sh [--since REV] UNIT COUNT TEST
 # Draws COUNT lines of logic from rtl/lub_UNIT*.sv, half of them control logic
 # (conditions and assignments of handshake, enable and state signals), and
-# appends one mutant a line to mutants.tsv, to be caught by TEST.
+# appends one mutant a line to mutants.tsv, to be caught by TEST. With --since,
+# only lines added or changed since revision REV are drawn.
 set -euo pipefail
+since=
+if [ "${1:-}" = --since ]; then
+  since=${2:?usage: draw.sh [--since REV] UNIT COUNT TEST}
+  shift 2
+fi
 unit=$1
 count=$2
 test=$3
@@ -23,9 +29,26 @@ if [ ! -s "$table" ]; then
   printf 'id\tfile\tline\told\tnew\ttest\twaiver\n' >> "$table"
 fi
 
+# lines added or changed since the revision, as file and line
+changed=/dev/null
+if [ -n "$since" ]; then
+  git rev-parse --verify -q "$since^{commit}" > /dev/null || { echo "no revision $since"; exit 1; }
+  changed=$(mktemp)
+  trap 'rm -f "$changed"' EXIT
+  git diff --no-ext-diff -U0 "$since" -- "${files[@]}" | awk -v OFS='\t' '
+    /^\+\+\+ / { file = substr($2, 3) }
+    /^@@ / {
+      split(substr($3, 2), span, ",")
+      count = (2 in span) ? span[2] : 1
+      for (i = 0; i < count; i++) print file, span[1] + i
+    }' > "$changed"
+  test -s "$changed" || { echo "no line of unit $unit changed since $since"; exit 1; }
+fi
+
 # candidate lines: file, line, class, text; lines already in the table are left out
-candidates=$(awk -F'\t' -v OFS='\t' '
-  NR == FNR { drawn[$2, $3] = 1; drawn[$2, $4] = 1; next }
+candidates=$(awk -F'\t' -v OFS='\t' -v since="$since" '
+  FILENAME == ARGV[1] { new[$1, $2] = 1; next }
+  FILENAME == ARGV[2] { drawn[$2, $3] = 1; drawn[$2, $4] = 1; next }
   FNR == 1 { skip = 0; macro = 0 }
   {
     text = $0
@@ -41,6 +64,7 @@ candidates=$(awk -F'\t' -v OFS='\t' '
   macro { depth += gsub(/\(/, "(", text) - gsub(/\)/, ")", text); if (depth <= 0) macro = 0; next }
   trimmed ~ /^`/ { depth = gsub(/\(/, "(", text) - gsub(/\)/, ")", text); if (depth > 0) macro = 1; next }
   skip || trimmed == "" || trimmed ~ /^[.(]/ || (FILENAME, FNR) in drawn || (FILENAME, trimmed) in drawn { next }
+  since != "" && !((FILENAME, FNR) in new) { next }
   trimmed ~ /^(logic|wire|reg|bit|int|input|output|inout|parameter|localparam|typedef|import|module|endmodule|genvar|for|assert|assume|cover)[ ;(]/ { next }
   text ~ /rst_n|\$/ || text !~ /(<=|=|if |\? |: )/ { next }
   {
@@ -49,7 +73,7 @@ candidates=$(awk -F'\t' -v OFS='\t' '
     sub(/ *(<=|=).*/, "", target)
     control = trimmed ~ /(^|[ :])if \(/ || target ~ /(^|_)(valid|ready|vld|rdy|en|enable|state|req|ack|gnt|grant|stall|full|empty|push|pop|busy|credit|xoff|pause|flush|drain|start|done|last)(_[qdoi])?(\[.*\])?$/
     print FILENAME, FNR, control ? "control" : "data", text
-  }' "$table" "${files[@]}")
+  }' "$changed" "$table" "${files[@]}")
 
 # each line gets the first fault of the fixed list that fits it, counted from line mod list size
 mutate() {
