@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
 # Applies each row of mutants.tsv to its own copy of the tree under build/mutants/
 # and runs the row's test there. Only a failing test kills a mutant. The old text
-# of a row is matched with runs of blanks taken as one.
+# of a row is matched with runs of blanks taken as one. Row ids given as arguments
+# limit the run to those rows.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 table=dv/mutants/mutants.tsv
 jobs=${MUTANT_JOBS:-$(nproc)}
 rows=$(grep -v -P '^(#|id\t|\s*$)' "$table" 2> /dev/null)
+if [ $# -gt 0 ]; then
+  rows=$(awk -F'\t' 'BEGIN { for (i = 1; i < ARGC; i++) wanted[ARGV[i]] = 1; ARGC = 1 } $1 in wanted' "$@" <<< "$rows")
+  test "$(wc -l <<< "$rows")" -eq $# || { echo "mutants: not every row given is in the table"; exit 1; }
+fi
 if [ -z "$rows" ]; then
   echo "mutants: no mutant is drawn yet"
   exit 0
