@@ -430,7 +430,7 @@ Coverage
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows are deliberate test bugs, never switches in the design. They were drawn by ``dv/mutants/draw.sh``, which picks lines of each unit with shuf, half of them in control logic, and gives each line the first fault of a fixed list of operators that fits it. A row is killed when its test fails, the testbench's cycle watchdog included. A build error or a run stopped at the runner's time limit is no kill. At most two rows may be waived, each with its reason in the table.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows are deliberate test bugs, never switches in the design. They were drawn by ``dv/mutants/draw.sh``, which picks lines of each unit with shuf, half of them in control logic, and gives each line the first fault of a fixed list of operators that fits it. Given ``--since`` and a revision, it draws only from the lines added or changed since that revision, so that a later draw covers new logic. A later draw only adds rows. ``dv/mutants/run.sh`` followed by row ids runs only those rows. A row is killed when its test fails, the testbench's cycle watchdog included. A build error or a run stopped at the runner's time limit is no kill. At most two rows may be waived, each with its reason in the table.
 
 A row whose test passes is proved equivalent or counts as a failure. ``dv/mutants/equiv.py`` renames every module of the mutated copy and instantiates the module named for the row in ``dv/mutants/equiv.tsv`` twice on the same inputs. Yosys gives it the forward cone of the mutated register, through logic and registers. A register named ``*_q`` outside that cone has the same next state in both copies, so the mutated copy takes it from the original, and the logic that then has the same inputs in both copies is merged. Outputs outside the cone are equal for the same reason. The script asserts in every cycle that the outputs in the cone match, that the registers in the cone match, and a condition under which the mutated register may differ. SymbiYosys proves the assertions by k-induction from the state after a reset, and the reset stays a free input, so the proof covers every input sequence, later resets included. The condition is the argument for the row, written so that the solver checks it.
 
@@ -454,7 +454,11 @@ A row whose test passes is proved equivalent or counts as a failure. ``dv/mutant
      - The valid flag of the hold check's match stage of lub_recfg_holds resets to one.
      - Proved equivalent at the ports of lub_recfg_holds. The flag may differ only while its key matches no hold, which is the case after a reset.
 
-Every row drawn is still in the table. A row follows its text when a change moves or reformats it, and the scripts apply it to the one line that holds that text. Two rows changed otherwise. m015 was drawn on the strict-priority pop of the transmit port, with its ``||`` turned into ``&&``. The per-queue selected-frame FIFOs removed that line, and the row was moved, with the same fault, to the pop line that replaced it (``|`` turned into ``&``), where tx_dl kills it. m030 survived all_ports and got a test of its own, merge_backpressure, which kills it. Before adm_drop_pulses and the proofs above, m005 and m011 were waived, and m016 and m032 were called equivalent by a miter bounded to 24 and 5 cycles from reset, which proved nothing past that depth. That bounded check has been removed. ``make mutants`` ends with the counts of rows killed, proved equivalent, waived and not killed, and fails on any row not killed, proved or waived.
+Every row drawn is still in the table. A row follows its text when a change moves or reformats it, and the scripts apply it to the one line that holds that text. m015 was drawn on the strict-priority pop of the transmit port, with its ``||`` turned into ``&&``. The per-queue selected-frame FIFOs removed that line, and the row was moved, with the same fault, to the pop line that replaced it (``|`` turned into ``&``). The two transmit streams of frame preemption then moved rows m012 to m017 to the lines that now do their jobs, each with its original fault. m012 still holds the strict requests of lub_sched (``eligible & strict_cfg`` turned into ``|``). m013 is on the selection valid, which now takes the strict selection or the go of either stream (``||`` turned into ``&&``). m014 is on the round-robin request of each stream (``!=`` turned into ``==``). m015 is on the loop that adds the start of each stream to the return pop of lub_tx_port (``pop | ...`` turned into ``pop & ...``). m016 and m017 are still on the read register of lub_tx_engine, whose requests are now the streams of each port. m016 resets the last-cell flag to one, and m017 takes the multicast flag from the next request. sched_drr kills m012 to m014 and tx_dl kills m015 and m017, and m016 is still proved equivalent. m030 survived all_ports and got a test of its own, merge_backpressure, which kills it. Before adm_drop_pulses and the proofs above, m005 and m011 were waived, and m016 and m032 were called equivalent by a miter bounded to 24 and 5 cycles from reset, which proved nothing past that depth. That bounded check has been removed.
+
+Rows m035 to m046 were drawn with ``--since c82ef07`` over the lines that frame preemption added or changed: four in lub_sched, four in the transmit unit, two in lub_recfg_flush and two in lub_csr_hist. The rows on the tie-offs of the preemptable stream in lub_tx_port (m039 and m042) name tx_dl_no_preempt, because those lines are elaborated only in a build without preemption. All twelve are killed. sched_preempt_switch kills m035 to m038, three of them through its model of the selection and m035 through the assertion that a busy queue keeps its stream. tx_dl_preempt kills m040 and m041, tx_dl_no_preempt kills m039 and m042, recfg_open_wait kills m043 and m044, and csr_regs kills m045 and m046 on the histogram bins it reads against its model.
+
+``make mutants`` ends with the counts of rows killed, proved equivalent, waived and not killed, and fails on any row not killed, proved or waived.
 
 Gate-level simulation
 ---------------------
