@@ -43,7 +43,7 @@ Global registers
      - BUILD
      - RO
      - by build
-     - [0] MCAST_EN, [1] SHAPER_EN, [2] HIST_EN.
+     - [0] MCAST_EN, [1] SHAPER_EN, [2] HIST_EN, [3] PREEMPT_EN.
    * - 0x000C
      - STATUS
      - RO

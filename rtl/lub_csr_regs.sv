@@ -347,7 +347,7 @@ module lub_csr_regs
     unique case (target_q.reg_id)
       REG_ID: local_word = ID_VALUE;
       REG_VERSION: local_word = VERSION_VALUE;
-      REG_BUILD: local_word = {29'h0, HIST_EN, SHAPER_EN, MCAST_EN};
+      REG_BUILD: local_word = {28'h0, PREEMPT_EN, HIST_EN, SHAPER_EN, MCAST_EN};
       REG_STATUS: local_word = {28'h0, part_pending_i, commit_busy_i, stage_busy, init_done_i};
       REG_FREE_CELLS: local_word = cells(free_cells_i);
       REG_CHARGED_CELLS: local_word = cells(charged_cells_i);
