@@ -271,7 +271,7 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - Eight rounds on RU port 0 with its MAC in MAC_EARLY_LAST: a long preemptable frame F1 of queue 2, an express frame of queue 5 while F1 is open, then queue 2 moved to express (soon after, later, or after F1's last beat was taken) and its next frame F2.
      - F2 starts after F1 has ended, at least one last beat taken early.
    * - pre_strict_pause
-     - Lossless frames of strict queue 71 among lossy frames of preemptable priorities 0 to 3 on DU port 8, from eight RU ports, with the mask of priority 7 set halfway. Then priority 1 paused while priorities 1 and 2 arrive on the preemptable stream.
+     - Lossless frames of strict queue 71 among lossy frames of preemptable priorities 0 to 3 on DU port 8, from eight RU ports, with the mask of priority 7 set halfway. Then classes 1 and 2 made lossless in their round-robin queues, and priority 1 paused while priorities 1 and 2 arrive on the preemptable stream.
      - Residence bound with MAC time on enough lossless frames, no lossless drop, 90 % or more of the priority 2 frames sent during the pause.
    * - pre_no_preempt, pre_frag3
      - The lossless load of pre_strict_pause with the MAC of port 8 in MAC_NO_PREEMPT, or with addFragSize 3.

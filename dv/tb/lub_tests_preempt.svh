@@ -242,7 +242,8 @@ class lub_test_pre_early_last extends lub_test_preempt;
 endclass
 
 // PREEMPT sets the mask bit of strict queue 71's priority under load, with the residence
-// check; then a pause of preemptable priority 1 on DU port 8 must not hold back priority 2
+// check; then a pause of lossless preemptable priority 1 on DU port 8 must not hold back
+// lossless preemptable priority 2
 class lub_test_pre_strict_pause extends lub_test_preempt;
   function new(lub_env env);
     super.new(env);
@@ -257,8 +258,9 @@ class lub_test_pre_strict_pause extends lub_test_preempt;
     set_mac(10'h100, MAC_PREEMPT, 0, 1'b1);
     lossless_under_load();
 
-    // priority 1 paused, priority 2 flows beside it on the preemptable stream
+    // lossless priority 1 paused, lossless priority 2 flows beside it on the preemptable stream
     env.stall_ok = 1'b1;
+    env.write(RegLosslessClasses, 32'h86);
     set_preempt(8, 8'h06);
     env.pause.set(8, 8'h02);
     env.cycles(50);
