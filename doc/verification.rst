@@ -592,8 +592,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Issue
      - Reason
    * - \-
-     - The later work of the requirements is not built: frame preemption (IEEE 802.1Qbu) on egress, time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
-     - It follows release 1.0, one feature at a time.
+     - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
+     - It follows one feature at a time.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented. Cells are still written into that bank at that rate, so ingress slows and does not stop, and free cells return to the other banks as egress reads them. The allocator unit tests leave the last free cells in one bank, and no top-level test does.
