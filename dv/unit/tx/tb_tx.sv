@@ -710,14 +710,19 @@ module tb_tx
     end
     rd_ready = held_read || read_always || ($urandom_range(99) < 85);
     for (int p = 0; p < NUM_OUT; p++) begin
+      // At line rate the two streams share the link, and the preemptable stream is held while an
+      // express beat is offered, as the MAC merge sublayer does.
+      bit link_ready = 1'b0;
+      if (line_rate) begin
+        sink_credit[p][0] += LINE_BITS;
+        link_ready = (sink_credit[p][0] >= int'(DATA_W));
+      end
       for (int st = 0; st < NUM_STREAMS; st++) begin
         bit valid = st ? pm_tvalid[p] : m_tvalid[p];
         bit ready;
         if (line_rate) begin
-          sink_credit[p][st] += LINE_BITS;
-          ready = (sink_credit[p][st] >= int'(DATA_W));
-          if (valid && ready) sink_credit[p][st] -= DATA_W;
-          if (!valid && sink_credit[p][st] > int'(DATA_W)) sink_credit[p][st] = DATA_W;
+          ready = link_ready && (st == 0 || !m_tvalid[p]);
+          if (valid && ready) sink_credit[p][0] -= DATA_W;
         end else begin
           ready = ($urandom_range(99) < 80);
         end
@@ -729,6 +734,8 @@ module tb_tx
           else preempt_gaps++;
         end
       end
+      if (line_rate && !m_tvalid[p] && !pm_tvalid[p] && sink_credit[p][0] > int'(DATA_W))
+        sink_credit[p][0] = DATA_W;
     end
 
     #1;
