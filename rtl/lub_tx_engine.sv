@@ -52,6 +52,7 @@ module lub_tx_engine
 
   logic        [ NUM_REQ-1:0] express;
   logic        [ NUM_REQ-1:0] lossless_req;
+  logic        [ NUM_REQ-1:0] express_req;
   logic        [ NUM_REQ-1:0] arb_req;
   logic        [ NUM_REQ-1:0] gnt;
   logic        [   REQ_W-1:0] gnt_idx;
@@ -95,10 +96,16 @@ module lub_tx_engine
     end
   end
 
-  // lossless express first, round robin among the streams otherwise
+  // lossless express first, then the other express streams, then the preemptable ones, each tier
+  // in round robin; preemptable streams filling their FIFOs would otherwise take enough reads to
+  // leave an express frame without a beat at line rate
   assign slot_free = !rd_valid_q || rd_ready_i;
   assign lossless_req = req_valid_i & req_lossless_i & express;
-  assign arb_req = !slot_free ? '0 : (lossless_req != '0) ? lossless_req : req_valid_i;
+  assign express_req = req_valid_i & express;
+  assign arb_req = !slot_free ? '0
+                 : (lossless_req != '0) ? lossless_req
+                 : (express_req != '0) ? express_req
+                 : req_valid_i;
 
   lub_rr_arb #(
       .N(NUM_REQ)
