@@ -1,0 +1,20 @@
+# one stream per queue, starts in queue order, selections on the configured stream
+[options]
+mode bmc
+depth 12
+timeout 600
+vcd_sim on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D CHECK_STREAMS -G SCHED_PORTS=1 -G QUEUES=4 -F dv/formal/preempt/formal_preempt.f --top formal_preempt
+prep -top formal_preempt
+memory_map
+opt -fast
+
+[files]
+rtl rtl
+dv/formal/preempt/formal_preempt.f dv/formal/preempt/formal_preempt.f
+dv/formal/preempt/formal_preempt.sv dv/formal/preempt/formal_preempt.sv
