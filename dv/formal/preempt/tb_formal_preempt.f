@@ -1,0 +1,2 @@
+-F formal_preempt.f
+tb_formal_preempt.sv
