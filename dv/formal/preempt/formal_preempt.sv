@@ -46,8 +46,8 @@ module formal_preempt
   localparam int unsigned OPEN_W = SLOT_W + 1;
   localparam int unsigned MAX_IN_FLIGHT = 3;
   localparam int unsigned OUT_W = (NUM_OUT > 1) ? $clog2(NUM_OUT) : 1;
-  localparam int unsigned E = int'(STREAM_EXPRESS);
-  localparam int unsigned P = int'(STREAM_PREEMPT);
+  localparam int unsigned EXPRESS = int'(STREAM_EXPRESS);
+  localparam int unsigned PREEMPT = int'(STREAM_PREEMPT);
 
   // queue heads
   lub_frame_t [NQ-1:0] head;
@@ -59,8 +59,8 @@ module formal_preempt
       head_valid[q] = head_valid_i[q] && (q / NUM_PRIOS < SCHED_PORTS) && (q % NUM_PRIOS < QUEUES);
       head[q] = '0;
       head[q].desc.len = head_len_i[q];
-      head[q].desc.cells = FRAME_CELLS_W'((head_len_i[q] + FRAME_LEN_W'(CELL_BYTES - 1)) >> $clog2(
-          CELL_BYTES));
+      head[q].desc.cells =
+          FRAME_CELLS_W'((head_len_i[q] + FRAME_LEN_W'(CELL_BYTES - 1)) >> $clog2(CELL_BYTES));
       head[q].desc.acct.queue = lub_queue_t'(QUEUE_BASE + q);
       head[q].desc.acct.lossless = head_lossless_i[q];
       queue_frames[q] = 16'(more_frames_i[q] && head_valid[q]);
@@ -199,14 +199,14 @@ module formal_preempt
   /* verilator lint_on PINCONNECTEMPTY */
 
   // buffer reads in flight, returned in order with the port of the oldest
-  logic                                     rd_accept;
-  logic [                2:0]               in_flight_q;
-  logic [                2:0]               in_flight_d;
-  logic [MAX_IN_FLIGHT-1:0][     OUT_W-1:0] flight_port_q;
+  logic                                rd_accept;
+  logic [              2:0]            in_flight_q;
+  logic [              2:0]            in_flight_d;
+  logic [MAX_IN_FLIGHT-1:0][OUT_W-1:0] flight_port_q;
 
-  assign rd_accept = rd_valid && rd_ready_i;
+  assign rd_accept   = rd_valid && rd_ready_i;
   assign in_flight_d = in_flight_q + 3'(rd_accept) - 3'(rdata_valid_i);
-  assign rdata_tag = lub_port_t'(PORT_BASE + 32'(flight_port_q[0]));
+  assign rdata_tag   = lub_port_t'(PORT_BASE + 32'(flight_port_q[0]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,10 +242,11 @@ module formal_preempt
   logic env_reads;
 
   always_comb begin
-    env_init = !init_seen_q || init_done_i;
+    env_init  = !init_seen_q || init_done_i;
     env_heads = 1'b1;
     for (int q = 0; q < int'(NQ); q++) begin
-      env_heads &= (32'(head_len_i[q]) >= MIN_FRAME_BYTES) && (32'(head_len_i[q]) <= MAX_FRAME_BYTES);
+      env_heads &= (32'(head_len_i[q]) >= MIN_FRAME_BYTES)
+          && (32'(head_len_i[q]) <= MAX_FRAME_BYTES);
     end
     env_reads = (!rdata_valid_i || (in_flight_q != '0)) && (32'(in_flight_d) <= MAX_IN_FLIGHT);
   end
@@ -260,19 +261,19 @@ module formal_preempt
   logic [NUM_OUT-1:0]                  both_open;
 
   for (genvar p = 0; p < NUM_OUT; p++) begin : g_shadow
-    logic [NUM_STREAMS-1:0]                  start;
-    logic [NUM_STREAMS-1:0][  NUM_PRIOS-1:0] start_pick;
-    logic [NUM_STREAMS-1:0]                  wire_end;
-    logic                                    take;
-    logic [  NUM_PRIOS-1:0]                  configured;
-    logic [NUM_STREAMS-1:0][  NUM_PRIOS-1:0] ended;
-    logic [NUM_STREAMS-1:0][  NUM_PRIOS-1:0] moved;
-    logic [NUM_STREAMS-1:0]                  open_here;
+    logic [NUM_STREAMS-1:0]                start;
+    logic [NUM_STREAMS-1:0][NUM_PRIOS-1:0] start_pick;
+    logic [NUM_STREAMS-1:0]                wire_end;
+    logic                                  take;
+    logic [  NUM_PRIOS-1:0]                configured;
+    logic [NUM_STREAMS-1:0][NUM_PRIOS-1:0] ended;
+    logic [NUM_STREAMS-1:0][NUM_PRIOS-1:0] moved;
+    logic [NUM_STREAMS-1:0]                open_here;
 
     assign start = u_tx.g_port[p].u_port.start;
     assign start_pick = u_tx.g_port[p].u_port.start_pick;
-    assign wire_end[E] = m_tvalid[p] && m_tready_i[p] && m_tlast[p];
-    assign wire_end[P] = pm_tvalid[p] && pm_tready_i[p] && pm_tlast[p];
+    assign wire_end[EXPRESS] = m_tvalid[p] && m_tready_i[p] && m_tlast[p];
+    assign wire_end[PREEMPT] = pm_tvalid[p] && pm_tready_i[p] && pm_tlast[p];
     assign take = sel_valid[p] && sel_ready[p];
 
     always_comb begin
@@ -336,21 +337,21 @@ module formal_preempt
 
     for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_queue
       // selected frames in queue order, two at most, with the stream of each
-      logic [                1:0]             count_q;
-      logic [                1:0]             count_kept;
-      logic [                1:0]             count_popped;
-      logic [                1:0]             count_d;
-      logic [                1:0]             stream_q;
-      logic [                1:0]             stream_kept;
-      logic [                1:0]             stream_popped;
-      logic [                1:0]             stream_d;
-      logic                                   returned;
-      logic                                   pushed;
-      logic [NUM_STREAMS-1:0]                 picked;
-      logic [NUM_STREAMS-1:0][    OPEN_W-1:0] open_q;
-      logic [NUM_STREAMS-1:0]                 open_any;
-      logic [NUM_STREAMS-1:0]                 busy;
-      logic [NUM_STREAMS-1:0]                 waited_q;
+      logic [            1:0]             count_q;
+      logic [            1:0]             count_kept;
+      logic [            1:0]             count_popped;
+      logic [            1:0]             count_d;
+      logic [            1:0]             stream_q;
+      logic [            1:0]             stream_kept;
+      logic [            1:0]             stream_popped;
+      logic [            1:0]             stream_d;
+      logic                               returned;
+      logic                               pushed;
+      logic [NUM_STREAMS-1:0]             picked;
+      logic [NUM_STREAMS-1:0][OPEN_W-1:0] open_q;
+      logic [NUM_STREAMS-1:0]             open_any;
+      logic [NUM_STREAMS-1:0]             busy;
+      logic [NUM_STREAMS-1:0]             waited_q;
 
       assign returned = ret_valid
           && (32'(ret_frame.desc.acct.queue) == QUEUE_BASE + p * NUM_PRIOS + q);
@@ -422,8 +423,8 @@ module formal_preempt
 
       assign prop_one_stream[p][q] = (busy != '1);
       assign prop_start_order[p][q] =
-          (!picked[E] || ((count_kept != '0) && (stream_kept[0] == 1'b0)))
-          && (!picked[P] || ((count_kept != '0) && (stream_kept[0] == 1'b1)));
+          (!picked[EXPRESS] || ((count_kept != '0) && (stream_kept[0] == 1'b0)))
+          && (!picked[PREEMPT] || ((count_kept != '0) && (stream_kept[0] == 1'b1)));
       assign shadow_ok[p][q] = (!returned || (count_q != '0))
           && (!pushed || (count_popped != 2'd2));
     end
@@ -450,8 +451,8 @@ module formal_preempt
       assert (&open_ok);
 `endif
 `ifdef CHECK_COVER
-      cover (switched[0][E]);
-      cover (switched[0][P]);
+      cover (switched[0][EXPRESS]);
+      cover (switched[0][PREEMPT]);
       cover (both_open[0]);
 `endif
     end

@@ -148,8 +148,8 @@ module tb_formal_preempt #(
     returning = (read_cycles.size() != 0) && (cycle - read_cycles[0] >= 1)
         && ((cycle - read_cycles[0] >= 3) || ($urandom_range(99) < 40));
     rdata_valid = returning;
-    rd_ready = ($urandom_range(99) < 85)
-        && (read_cycles.size() - int'(returning) < int'(MAX_IN_FLIGHT));
+    rd_ready = ($urandom_range(99) < 85) &&
+        (read_cycles.size() - int'(returning) < int'(MAX_IN_FLIGHT));
     accept = u_harness.rd_valid && rd_ready;
     if (returning) begin
       void'(read_cycles.pop_front());
