@@ -11,8 +11,7 @@ module formal_preempt
     // frames started and not ended that the shadow of a stream can hold
     parameter int unsigned OPEN_SLOTS = 16,
     localparam int unsigned NQ = NUM_OUT * NUM_PRIOS,
-    localparam int unsigned LQ_W = $clog2(NQ),
-    localparam int unsigned KEEP_W = DATA_W / 8
+    localparam int unsigned LQ_W = $clog2(NQ)
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
