@@ -595,6 +595,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - mcast_flood at its seed gave, with another random frame mix (the testbench had drawn two more objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
      - Not traced, so it is not known whether the design or the model counts two copies wrongly. No test reproduces it now, because the testbench keeps its random state through the making of the stream sinks.
    * - \-
+     - lub_tx does not elaborate with one output port (NUM_OUT=1), because the local queue part of its flush input becomes a reversed part-select. The formal harness of the stream-change rule therefore keeps two ports.
+     - The shipped builds use two and eight ports. The parameter range was not widened.
+   * - \-
      - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows one feature at a time.
    * - \-
