@@ -598,8 +598,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - lub_tx does not elaborate with one output port (NUM_OUT=1), because the local queue part of its flush input becomes a reversed part-select. The formal harness of the stream-change rule therefore keeps two ports.
      - The shipped builds use two and eight ports. The parameter range was not widened.
    * - pre_remap_stall
-     - Under Verilator, in a coverage run on the preemption revision before the read engine's express priority, the last old frame of the remapped flow was never preempted within 20,000 cycles, so the test stopped on its own check of its stimulus. On the simulator it passes.
-     - The random stream of Verilator gives another frame mix, and the test waits for one express frame to arrive while that frame is open, which it did not. The stimulus was not made to force it, so the test is left out of make coverage.
+     - Under Verilator (revision fe48c7a, ``python3 dv/run_tests.py --sim verilator --filter pre_remap_stall``) the last old frame of the remapped flow is never preempted by an express frame within 20,000 cycles of its first 1,024 bytes, and the test stops on its own check of its stimulus at cycle 24,487. On the simulator it passes, with the frame preempted.
+     - Not traced. It was not examined whether the express frames of the load reached port 8 in that window under the random stream of Verilator, or whether the design held them back. The test is left out of make coverage.
    * - \-
      - Release 1.1 is not named. On the preemption revision make synth, make pnr-lub_sched and make pnr-lub_tx were run and met their targets, but make eqcheck did not finish (the kernel stopped the job of the downlink queue manager for memory while the full synthesis ran beside it) and make gls was not completed before the landing. VERSION still reads 0x0001_0000, and BUILD[3] tells a build with frame preemption.
      - The run of make eqcheck needs the machine to itself for its largest job. The units that preemption changed (lub_sched, both lub_tx, lub_recfg, lub_csr) and every other job but the two queue managers were proved.
