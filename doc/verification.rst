@@ -264,9 +264,12 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - cov_abort_load, lean_cov_abort_load
      - Every RU port at line rate with 64-byte frames, and the DU ports at half their line rate with frames of any size. Thirty-two staging commands (new keys and keys of the traffic) are issued, and the entries are aborted 200 cycles after the load has started, and followed by a commit of nothing under the load. Then 16 new flow entries are staged and committed under the load, so that the completion replays the log, and a commit of nothing follows.
      - Ingress tready never low on a loaded port, classification of the later frames under the restored and the replayed bank, the residence bound of the lossless frames, the time of each abort (``METRIC abort_cycles_*``), no lossless drop, counters and an empty buffer.
-   * - pre_remap_stall, pre_remap_stall_seed203
+   * - pre_remap_stall
      - The last old frame of the remapped flow is not preempted by an express frame within 20,000 cycles of its first 1,024 bytes, and the test stops on its own check of its stimulus. On revision fe48c7a this happened at seeds 203, 205 and 206 of six further seeds on the simulator, and under Verilator at the registered seed, which passes on the simulator.
      - Not traced. It was not examined whether the express frames of the load reached port 8 in that window, or whether the design held them back. Both tests are left out of make coverage.
+   * - pre_remap_stall_seed203
+     - pre_remap_stall at seed 203 on the simulator, which stops on the same check of its stimulus.
+     - As for pre_remap_stall, not traced.
    * - \-
      - mcast_flood at its seed gave, with another random frame mix (the testbench had drawn two more objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
      - Not traced, so it is not known whether the design or the model counts two copies wrongly. No test reproduces it now, because the testbench keeps its random state through the making of the stream sinks.
