@@ -265,11 +265,332 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - Every RU port at line rate with 64-byte frames, and the DU ports at half their line rate with frames of any size. Thirty-two staging commands (new keys and keys of the traffic) are issued, and the entries are aborted 200 cycles after the load has started, and followed by a commit of nothing under the load. Then 16 new flow entries are staged and committed under the load, so that the completion replays the log, and a commit of nothing follows.
      - Ingress tready never low on a loaded port, classification of the later frames under the restored and the replayed bank, the residence bound of the lossless frames, the time of each abort (``METRIC abort_cycles_*``), no lossless drop, counters and an empty buffer.
    * - pre_remap_stall
-     - The last old frame of the remapped flow is not preempted by an express frame within 20,000 cycles of its first 1,024 bytes, and the test stops on its own check of its stimulus. On revision fe48c7a this happened at seeds 203, 205 and 206 of six further seeds on the simulator, and under Verilator at the registered seed, which passes on the simulator.
-     - Not traced. It was not examined whether the express frames of the load reached port 8 in that window, or whether the design held them back. Both tests are left out of make coverage.
-   * - pre_remap_stall_seed203
-     - pre_remap_stall at seed 203 on the simulator, which stops on the same check of its stimulus.
-     - As for pre_remap_stall, not traced.
+     - Flow 0x0100 of RU port 0 remapped from preemptable queue 65 to preemptable queue 66 of DU port 8 while express traffic of three RU ports preempts its last old frame (9,216 bytes), and queue 66 moved to express by a PREEMPT write right after the commit. The MAC of port 8 runs at line rate.
+     - The first new frame of the flow starts after the last old one has ended, crossing time.
+   * - pre_early_last
+     - Eight rounds on RU port 0 with its MAC in MAC_EARLY_LAST: a long preemptable frame F1 of queue 2, an express frame of queue 5 while F1 is open, then queue 2 moved to express (soon after, later, or after F1's last beat was taken) and its next frame F2.
+     - F2 starts after F1 has ended, at least one last beat taken early.
+   * - pre_strict_pause
+     - Lossless frames of strict queue 71 among lossy frames of preemptable priorities 0 to 3 on DU port 8, from eight RU ports, with the mask of priority 7 set halfway. Then classes 1 and 2 made lossless in their round-robin queues, and priority 1 paused while priorities 1 and 2 arrive on the preemptable stream.
+     - Residence bound with MAC time on enough lossless frames, no lossless drop, 90 % or more of the priority 2 frames sent during the pause.
+   * - pre_no_preempt, pre_frag3
+     - The lossless load of pre_strict_pause with the MAC of port 8 in MAC_NO_PREEMPT, or with addFragSize 3.
+     - Residence bound with MAC time, no preemption and some express MAC time in the first, preemptions in the second.
+   * - pre_commit_25g
+     - A 9,216-byte preemptable frame to RU port 0 preempted by 9,216-byte express frames, a commit naming port 0 while both are open, then more frames on both streams and a drain of port 0 by a commit.
+     - Crossing within 1,300 cycles for both commits, no frame cut, zero QUEUE_DEPTH of the port's queues and 16,384 FREE_CELLS after the drain.
+   * - pre_recfg_random
+     - recfg_random with 300 operations and ``+RECFG_PREEMPT=20``, which makes one operation in five a PREEMPT write of a random port (ACTIVE three times in four, a random mask), with a random addFragSize on every MAC.
+     - As recfg_random, with TXP_FRAMES and TXP_BYTES.
+   * - pre_throughput
+     - throughput with PREEMPT at ACTIVE on every port, mask 0x0F on the DU ports and one of the two downlink priorities of each RU port, the MACs preempting without the line-rate limit.
+     - As throughput (99.5 % of the offered bytes on each DU port, both streams together), preemptable frames on every port.
+   * - pre_drr_shares
+     - drr_long (one window) with every priority of DU port 8 preemptable, so that its four round-robin queues share the preemptable stream beside strict express queues, and priority 5 of RU port 3 preemptable beside its two round-robin queues on the express stream. Express goes first on the wire, so the round robins of one stream are measured on each port.
+     - The shares of drr_long on each stream, preemptable frames on port 8.
+   * - pre_reset_core, pre_reset_reg
+     - Random traffic on every port with four preemptable priorities and line-rate MACs, and the core or the register domain reset alone once both streams of a port are in the middle of a frame. A PREEMPT write in the first register cycle after the core reset, or a PREEMPT read in the first cycle after the register reset.
+     - PSLVERR for the early write, PREEMPT and the TXP counters at zero after the core reset, PREEMPT unchanged by the register reset, counters and an empty buffer.
+   * - pre_drain
+     - Large frames from every RU port to a preemptable and an express queue of DU port 8, and the port disabled by a commit once both of its streams are in the middle of a frame.
+     - No frame cut, the MAC idle soon after the applied epoch, no frame started after it, an empty buffer, and traffic again once the port is enabled.
+   * - pre_registers, lean_pre_registers
+     - PREEMPT of every port written with its reserved bits set and with byte strobes, then traffic with four preemptable priorities on every port.
+     - Reset values and read-back against the model, TXP counters, preemptable frames on both DU ports; in the lean build every PREEMPT and TXP register reads zero and every frame is express.
+
+The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 20 20
+
+   * - Target
+     - Measurement
+     - Test
+     - Last result (``make test`` on revision 63bba68 unless named)
+   * - 100G egress at 99.5 % or more of offered load
+     - Bytes of frames first presented on the DU port in a 100,000-cycle window over bytes of frames for that port whose last beat was received in it (``METRIC throughput_du_min``)
+     - throughput
+     - 0.99702 (port 8), 0.99865 (port 9)
+   * - Residence bound per lossless frame
+     - The scoreboard bound, worst margin in cycles (``METRIC residence_worst_margin``)
+     - residence
+     - 19 cycles to spare
+   * - Commit effective within 1,300 cycles
+     - CROSS_TIME of each named port after the wait (``METRIC cross_time_portN``)
+     - recfg_basic, drain_port
+     - 930 cycles at worst (``make test``)
+   * - Round-robin shares within 2 %
+     - Byte share of each queue over the backlogged window (``METRIC drr_share_error_qN``), and over each window of 200,000 cycles (``METRIC drr_long_portP_windowW_worst``)
+     - sched_strict_drr, drr_long (one window in the test list, four in ``make drr-long``)
+     - 0.5 % at worst, on queue 64 (sched_strict_drr), and 1.22 % at worst over four windows, on queue 64 (``make drr-long``, revision 63bba68)
+   * - Zero lossless drops under 1,000 random reconfigurations at full load
+     - Lossless frames dropped, from the scoreboard
+     - recfg_random with ``+RECFG_OPS=1000`` (``make recfg-long``)
+     - none in 1,000 committed operations (102 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,160 cycles (``make recfg-long``, revision 63bba68)
+
+The test list runs recfg_random with 500 operations to keep the suite short, and ``make recfg-long`` runs it with 1,000. ``make recfg-long RECFG_PREEMPT=20`` makes one operation in five a PREEMPT write, as pre_recfg_random does with 300.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Covergroup
+     - Points
+   * - ``frame_cg``
+     - Size class (runt, 64, 65 to 127, 128, 129, up to 1,518, jumbo, 9,216, oversize) crossed with RU or DU port, fault kind crossed with port kind, VLAN tag crossed with eCPRI.
+   * - ``egress_cg``
+     - Egress priority crossed with port kind, lossless crossed with port kind, multicast copies.
+   * - ``recfg_cg``
+     - Every staging error and every commit error.
+   * - ``drop_cg``
+     - Every drop reason of the model.
+   * - ``event_cg``
+     - Pause in mid-frame, frame held by pause, XOFF set and cleared, headroom used, core reset under traffic, register reset in an access, access after each reset, frame after reset, remap under load, drain.
+
+Unit tests
+----------
+
+The hardest units have testbenches of their own, each with an independent model written from the unit's contract. They are registered in ``tests.list`` files under ``dv/unit`` and run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Tests
+     - What they check
+   * - alloc_small, alloc_medium, alloc_full, alloc_two_banks
+     - The allocator at 16 cells to full size: no pointer granted twice, free and allocated cells summing to the total every cycle, the last free cells in one bank, free cells only in a bank being read, a release in the cycle both writers take cells.
+   * - cls_basic, cls_basic_seed2
+     - Colliding keys filling a bucket and overflowing into the CAM, a full CAM, stage, abort and replay, lookups under both banks.
+   * - qm_ul, qm_dl, qm_ul_full, qm_dl_full, qm_dl_mcast, qm_dl_mcast_slots, qm_dl_mcast_slots16, qm_dl_mcast_full
+     - Random enqueue, dequeue, discard and flush at small and full size, with and without multicast copies, and random remap holds, some of which take only a set of PCPs: no cell on two lists, every cell returned, and the budget of every copy returned once on its own port with its own charge after the copy has been taken or flushed.
+   * - qm_count_share, qm_count_share_full
+     - The read counts at 64 cells and at full size under a release in every cycle while the walker sends a cell in every cycle: the walker never waits, both lanes meet on one cell in one cycle and in consecutive cycles, every cell is freed once, with its charge, within 8 cycles of its last read.
+   * - recfg_holds
+     - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap, holds from a queue to a group and from a group to a queue, a move to a group that reaches the old queue and needs no hold, removals that give one hold for each distinct queue or group and class of the port's staged PCP entries with the set of PCPs that name it, a removal committed with a PCP entry of its port, a destination among the old queues that gives no hold, removal holds counted against REMAP_FULL, and the wait of the application on holds whose new queues include a disabled queue.
+   * - recfg_open_wait
+     - The application of a commit that disables a port waits until no frame is open on the port's egress, with the flush of its queues finished earlier or later than that, and open frames of enabled ports hold back no application.
+   * - recfg_fence_end
+     - A remap fence passes only once the frames it counts have ended on the wire, been returned or been flushed. Twelve frames of the old queue are selected and not ended at once, two leave in one cycle, a later commit flushes the two never selected, and the last frame is held on the wire for 300 cycles. The hold ends within 4 cycles of the last end.
+   * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words, csr_regs_no_preempt
+     - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies, the reservation raised while lossy copies hold the descriptors, the copy state set by the XOFF threshold alone, and a port at the reset copy budgets fed by both DU ports, with no lossless copy refused while its port-priority's copy state is clear), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words, the preemption registers with frames of both streams of every port counted in one cycle, and the same registers reading zero in a build without preemption, and the application of a commit that disables the new queue of a standing remap hold, which waits until the hold has ended, while a commit that disables another queue does not.
+   * - adm_drop_pulses
+     - A one-cell lossless frame without budget dropped in each direction in every cycle for 70,000 cycles, then none: the lossless-drop output against a model of its pulse queue in every cycle, through the limit of the pending count and the drain of the pulses after the last drop.
+   * - tx_dl_copies
+     - Forty lossless frames of 64 to 1,600 bytes, each linked as a copy to all eight RU ports in one cycle while the ports are idle and the buffer takes every read at once: every copy's first beat leaves within 15 cycles of the offer (start, read and first beat, and one cycle for each other copy selected ahead), and the cells are returned after the last copy has read them.
+   * - tx_ul_paused_priority, tx_dl_paused_priority
+     - Frames of strict priority 6 selected on port 0 behind a stopped sink, then priority 6 paused for 4,000 cycles while priorities 5 and 0 of the port stay backlogged: the port carries them at 95 % of line rate or more, no frame of priority 6 starts, and priority 6 drains in its order once the pause lifts.
+   * - ram_*
+     - Each RAM wrapper size of the design built from the platform's macro models against the behavioural wrapper.
+
+Formal proofs
+-------------
+
+``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. With a flow hold, a PCP hold, or the two holds of a removed flow entry and the hold that adds the entry back, they prove by induction that a frame is parked exactly when it belongs to the held flow and ends while its hold stands and before that hold's append, that each side list counts its parked frames and that the held-cell count includes them, and bounded to 7 cycles that a side list is appended only after the flow's frames have left every old queue. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. Given those free properties it proves by induction that the held-cell count equals the queued, in-flight and copy-held cells, and it proves to 7 cycles that a valid head is a queued frame or copy of its own queue. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless, headroom and queue counts and the headroom total equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. A harness of the uplink transmit unit with the scheduler of one port, four queues in use and PREEMPT, STRICT and the MAC's treadys free in every cycle proves, bounded to 12 cycles from reset, that no queue has frames selected or started and not ended on both streams, that a frame starts only as the oldest selected frame of its queue and on the stream it was selected for, and that a queue is selected only on its configured stream. Its cover run reaches a move of a queue to each stream while a frame is open on the stream it leaves. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_holds, formal_qm_holds_pcp, formal_qm_holds_removal, formal_qm_mcast, formal_preempt). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+
+Protocol models
+---------------
+
+``make model`` runs two Murphi models of the epoch commit and the remap holds with Rumur, outside CI. One interleaves the messages of the protocol freely, and the other steps the reconfiguration pipeline cycle by cycle. Both have one ingress port, two queues, two flows, two frames, two holds and an epoch counter modulo 4, select the design as built, refuse a commit with HOLD_PENDING also when a logged PCP entry belongs to a port one of whose flow entries has a hold, and check ownership, data, per-flow order and deadlock. Their contents, what they leave out and their run times are described beside them in dv/protocol.
+
+The models found four reorders in the design as it was then built, each of which is now a top-level test and is fixed in the design and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Fault
+     - Fix
+     - Test
+   * - A fence passed when an old frame was only selected, so the side list could start before it.
+     - A frame counts toward a fence when it starts, is returned or is flushed.
+     - recfg_fence_at_start
+   * - Frames of a flow whose entry was removed missed the flow table and were not parked.
+     - A flow hold also parks the frames of its flow that miss the table and are bound for its new queue.
+     - remap_flow_removal
+   * - A flow entry committed over a standing PCP hold of its port let its new frames pass the parked ones.
+     - Such a commit is refused with HOLD_PENDING.
+     - recfg_flow_over_pcp_hold
+   * - After 32,768 further commits a standing hold no longer matched new frames of its flow.
+     - A commit is refused with BUSY while a hold that old stands.
+     - recfg_epoch_wrap
+
+Coverage
+--------
+
+``make coverage`` builds the testbenches under Verilator with line and user coverage, runs the top-level tests on both builds and one test of each unit testbench, merges the data and reports line and branch coverage of ``rtl/`` and the cover-point bins. It fails below 90 % of lines or branches, when a cover point cannot be measured, or when any step cannot run. Its exclusions, each with a reason, and the tests it leaves out are listed beside it in dv/coverage.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows are deliberate test bugs, never switches in the design. They were drawn by ``dv/mutants/draw.sh``, which picks lines of each unit with shuf, half of them in control logic, and gives each line the first fault of a fixed list of operators that fits it. Given ``--since`` and a revision, it draws only from the lines added or changed since that revision, so that a later draw covers new logic. A later draw only adds rows. ``dv/mutants/run.sh`` followed by row ids runs only those rows. A row is killed when its test fails, the testbench's cycle watchdog included. A build error or a run stopped at the runner's time limit is no kill. At most two rows may be waived, each with its reason in the table.
+
+A row whose test passes is proved equivalent or counts as a failure. ``dv/mutants/equiv.py`` renames every module of the mutated copy and instantiates the module named for the row in ``dv/mutants/equiv.tsv`` twice on the same inputs. Yosys gives it the forward cone of the mutated register, through logic and registers. A register named ``*_q`` outside that cone has the same next state in both copies, so the mutated copy takes it from the original, and the logic that then has the same inputs in both copies is merged. Outputs outside the cone are equal for the same reason. The script asserts in every cycle that the outputs in the cone match, that the registers in the cone match, and a condition under which the mutated register may differ. SymbiYosys proves the assertions by k-induction from the state after a reset, and the reset stays a free input, so the proof covers every input sequence, later resets included. The condition is the argument for the row, written so that the solver checks it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Row
+     - Fault
+     - Outcome
+   * - m005
+     - The lossless-drop pulse queue of lub_adm loses its saturation and wraps to zero past 65,535 pending drops.
+     - Killed by adm_drop_pulses, which drops a lossless frame in each direction in every cycle for 70,000 cycles.
+   * - m011
+     - The hold-pending flag of lub_recfg_holds resets to one.
+     - Waived. The flag may differ only while no commit check runs or in the check's first cycle, and every check clears it before its decision reads it. The induction proof of this argument at the ports of lub_recfg (``python3 dv/mutants/equiv.py m011``) is not run in CI, because the flag reaches the commit decision and with it most registers of the unit, which leaves the solver a large problem (see Known issues).
+   * - m016
+     - The last-cell flag of the read register of lub_tx_engine resets to one.
+     - Proved equivalent at the ports of lub_tx_engine. The flag may differ only while the read register is empty, and every read loads it.
+   * - m032
+     - The valid flag of the hold check's match stage of lub_recfg_holds resets to one.
+     - Proved equivalent at the ports of lub_recfg_holds. The flag may differ only while its key matches no hold, which is the case after a reset.
+
+Every row drawn is still in the table. A row follows its text when a change moves or reformats it, and the scripts apply it to the one line that holds that text. m015 was drawn on the strict-priority pop of the transmit port, with its ``||`` turned into ``&&``. The per-queue selected-frame FIFOs removed that line, and the row was moved, with the same fault, to the pop line that replaced it (``|`` turned into ``&``). The two transmit streams of frame preemption then moved rows m012 to m017 to the lines that now do their jobs, each with its original fault. m012 still holds the strict requests of lub_sched (``eligible & strict_cfg`` turned into ``|``). m013 is on the selection valid, which now takes the strict selection or the go of either stream (``||`` turned into ``&&``). m014 is on the round-robin request of each stream (``!=`` turned into ``==``). m015 is on the loop that adds the start of each stream to the return pop of lub_tx_port (``pop | ...`` turned into ``pop & ...``). m016 and m017 are still on the read register of lub_tx_engine, whose requests are now the streams of each port. m016 resets the last-cell flag to one, and m017 takes the multicast flag from the next request. sched_drr kills m012 to m014 and tx_dl kills m015 and m017, and m016 is still proved equivalent. m030 survived all_ports and got a test of its own, merge_backpressure, which kills it. Before adm_drop_pulses and the proofs above, m005 and m011 were waived, and m016 and m032 were called equivalent by a miter bounded to 24 and 5 cycles from reset, which proved nothing past that depth. That bounded check has been removed.
+
+Rows m035 to m046 were drawn with ``--since c82ef07`` over the lines that frame preemption added or changed: four in lub_sched, four in the transmit unit, two in lub_recfg_flush and two in lub_csr_hist. The rows on the tie-offs of the preemptable stream in lub_tx_port (m039 and m042) name tx_dl_no_preempt, because those lines are elaborated only in a build without preemption. All twelve are killed. sched_preempt_switch kills m035 to m038, three of them through its model of the selection and m035 through the assertion that a busy queue keeps its stream. tx_dl_preempt kills m040 and m041, tx_dl_no_preempt kills m039 and m042, recfg_open_wait kills m043 and m044, and csr_regs kills m045 and m046 on the histogram bins it reads against its model.
+
+``make mutants`` ends with the counts of rows killed, proved equivalent, waived and not killed, and fails on any row not killed, proved or waived.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs one top-level test of the default build on the netlist of ``make synth`` in place of the RTL of ``lub_top``, outside CI. The netlist is simulated with the platform's cell models and the macro models in ``rtl/macros``, with path delays and timing checks off. Unlike every other run, each register of the netlist and each word of the macro models starts unknown. With ``LUB_NETLIST`` defined, ``tb`` instantiates the netlist without parameters and checks the control outputs below on every core clock cycle in which neither reset is asserted and STATUS.INIT_DONE has been read since the last core reset. The first unknown value (X or Z) of each group fails the run. The number of groups that read unknown before the first reset edge is also printed, and the target fails when it is zero, because the run would then not have started from unknown state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Outputs of ``lub_top``
+   * - RU and DU ingress tready
+     - ``ru_s_tready_o``, ``du_s_tready_o``
+   * - RU and DU egress tvalid
+     - ``ru_m_tvalid_o``, ``du_m_tvalid_o``
+   * - RU and DU egress tlast
+     - ``ru_m_tlast_o``, ``du_m_tlast_o``
+   * - RU and DU XOFF
+     - ``ru_xoff_o``, ``du_xoff_o``
+   * - APB
+     - ``pready_o``, ``pslverr_o``
+   * - Interrupt
+     - ``irq_o``
+
+Each of the RU and DU rows counts as two groups and each APB output as one, 11 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
+
+``make synth`` and ``make gls`` on revision 63bba68 (1,859,469 cells, of which 355,733 registers and 6,501 macros), gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Cycles
+     - Unknown before reset
+     - Checked cycles with an unknown control output
+     - Wall time
+     - Peak memory
+   * - smoke_ul
+     - passed
+     - 14,005
+     - 11 of 11 groups
+     - 0 of 12,939
+     - 463 s
+     - 4.2 GB
+   * - smoke_dl (``GLS_TEST=smoke_dl``)
+     - passed
+     - 12,759
+     - 11 of 11 groups
+     - 0 of 11,693
+     - 429 s
+     - 4.3 GB
+
+The two ran one after the other, each on one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram. smoke_ul took the same 14,005 cycles as on the RTL, and smoke_dl was not run on the RTL beside it.
+
+Running
+-------
+
+``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
+
+A clean-clone run of ``.ci/run`` with an empty home folder on revision 2f7d55e, whose design, tests and proofs are those of the release, ended with 211 passed and 0 failed in 28 minutes on eight processors, six of them for its first 21 minutes while an equivalence job held the other two. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (850 s), all 53 proofs of make formal (1,377 s) and make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,479 s), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 228 s). An earlier clean-clone run of revision 63bba68, with the same design, tests and proofs, was held to two processors while layouts, synthesis and equivalence runs used the other six. It passed everything but mutant m032, whose equivalence check the kernel stopped at 14.2 GB (see Known issues), and took 80 minutes, with make coverage 4,581 s, make formal 2,405 s and make test 1,465 s side by side and make mutants 242 s after them. On the simulator recfg_random and recfg_epoch_wrap take about two minutes each, drr_long about one, and every other test under 35 s (make test, revision 63bba68). make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, and the unit tests not in its skip list.
+
+In the run of revision 2f7d55e the tests below gave frames of either admission outcome, drr_long because its ports are oversubscribed, (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - uncertain_frames
+     - hold_uncertain
+     - hold_stood
+     - HOLD_PENDING seen
+   * - drr_long
+     - 6,138
+     - 0
+     - 0
+     - 0
+   * - residence
+     - 525
+     - 0
+     - 0
+     - 0
+   * - review_partition_change
+     - 62
+     - 0
+     - 0
+     - 0
+   * - pending_watermark
+     - 20
+     - 0
+     - 0
+     - 0
+   * - mcast_buffer_exhaust
+     - 50
+     - 0
+     - 0
+     - 0
+   * - mcast_flood
+     - 2
+     - 0
+     - 0
+     - 0
+   * - recfg_refusals
+     - 0
+     - 1
+     - 0
+     - 2
+   * - recfg_epoch_wrap
+     - 0
+     - 1
+     - 0
+     - 0
+   * - recfg_random
+     - 0
+     - 35
+     - 32
+     - 44
+
+The tests hold_removal_staged_pcp, hold_removal_split, drain_with_standing_hold, mcast_drain_return, hold_staged_removal and mcast_residence_uplink passed in that run on the simulator and under Verilator in make coverage. mcast_residence_uplink took 235 s there, the longest of the coverage runs, against the limit of 600 s that its line in the test list sets.
+
+Known issues
+------------
+
+Every known failure, missed target, missing feature and weakness is listed here, one line each. A test named in the Test column is run and reported as known, and does not fail the run. Lines without a test name a weakness that no test shows yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Issue
+     - Reason
    * - \-
      - mcast_flood at its seed gave, with another random frame mix (the testbench had drawn two more objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
      - Not traced, so it is not known whether the design or the model counts two copies wrongly. No test reproduces it now, because the testbench keeps its random state through the making of the stream sinks.
@@ -277,8 +598,11 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - lub_tx does not elaborate with one output port (NUM_OUT=1), because the local queue part of its flush input becomes a reversed part-select. The formal harness of the stream-change rule therefore keeps two ports.
      - The shipped builds use two and eight ports. The parameter range was not widened.
    * - pre_remap_stall
-     - Under Verilator (revision fe48c7a, ``python3 dv/run_tests.py --sim verilator --filter pre_remap_stall``) the last old frame of the remapped flow is never preempted by an express frame within 20,000 cycles of its first 1,024 bytes, and the test stops on its own check of its stimulus at cycle 24,487. On the simulator it passes, with the frame preempted.
-     - Not traced. It was not examined whether the express frames of the load reached port 8 in that window under the random stream of Verilator, or whether the design held them back. The test is left out of make coverage.
+     - The last old frame of the remapped flow is not preempted by an express frame within 20,000 cycles of its first 1,024 bytes, and the test stops on its own check of its stimulus. On revision fe48c7a this happened at seeds 203, 205 and 206 of six further seeds on the simulator, and under Verilator at the registered seed, which passes on the simulator.
+     - Not traced. It was not examined whether the express frames of the load reached port 8 in that window, or whether the design held them back. The test is left out of make coverage.
+   * - pre_remap_stall_seed203
+     - pre_remap_stall at seed 203 on the simulator, which stops on the same check of its stimulus.
+     - As for pre_remap_stall, not traced.
    * - \-
      - Release 1.1 is not named. On the preemption revision make synth, make pnr-lub_sched and make pnr-lub_tx were run and met their targets, and make gls passed smoke_ul and smoke_dl on its netlist, but the make eqcheck job of the downlink queue manager ended with no answer when its budget of 1,800 s ran out, after the kernel had stopped one of its engines for memory while the full synthesis ran beside it. VERSION still reads 0x0001_0000, and BUILD[3] tells a build with frame preemption.
      - The run of make eqcheck needs the machine to itself for its largest job. The units that preemption changed (lub_sched, both lub_tx, lub_recfg, lub_csr) and every other job but the two queue managers were proved.
