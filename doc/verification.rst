@@ -563,7 +563,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - make ci misses the aim of half an hour on two cores. A clean-clone .ci/run of revision 63bba68 held to two processors, with other heavy jobs on the other six, took 80 minutes, of which make coverage took 76 minutes side by side with make formal (40 minutes) and make test (24 minutes), and make mutants 4 minutes after them. On eight processors a clean-clone run of revision 2f7d55e took 28 minutes, which meets the aim there.
      - About half of the processor time is make coverage, most of it in the constraint solver that Verilator starts for ``randomize()`` and in the builds of the top-level testbench, and another quarter is make formal. Nothing was dropped or shortened to reach these times.
    * - \-
-     - Mutant m011 (the reset value of the hold-pending flag of lub_recfg_holds) is waived, the one waiver of the mutant table. The induction proof of its argument at the ports of lub_recfg (``python3 dv/mutants/equiv.py m011``) had no answer after 20 minutes of solver time, where the proofs of m016 and m032 take about 2 seconds and 2 minutes.
+     - Mutant m011 (the reset value of the hold-pending flag of lub_recfg_holds) is waived, the one waiver of the mutant table. The induction proof of its argument at the ports of lub_recfg (``python3 dv/mutants/equiv.py m011``) had no answer after 25 minutes of solver time on the induction step, where the proofs of m016 and m032 take about 2 seconds and 2 minutes in all.
      - The flag reaches the commit decision, so the cone that the proof must keep equal in both copies holds most registers of the unit, the fences of every hold among them. The argument is written in the table and in the condition of the proof.
    * - \-
      - Verilator 5.052 gives no count to the case arms of the old-value function ``local_old`` of lub_csr_regs, each of which leaves the function by ``return``, and counts its body once at time zero. These arms read zero and are excluded from make coverage.
