@@ -524,6 +524,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Issue
      - Reason
    * - \-
+     - mcast_flood at its seed gave, with another random frame mix (the testbench, in a change that was not kept, drew two more random objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
+     - Not traced, so it is not known whether the design or the model counts two copies wrongly. No registered test reproduces it.
+   * - \-
      - The later work of the requirements is not built: frame preemption (IEEE 802.1Qbu) on egress, time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows release 1.0, one feature at a time.
    * - \-
