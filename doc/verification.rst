@@ -62,6 +62,8 @@ With ``line_rate`` set, the MAC takes beats only while the bytes waiting for the
      - Beats taken at line rate, as above.
    * - ``ready_percent``, ``preempt_ready_percent``
      - Random tready of both streams, or of the preemptable stream alone.
+   * - ``resume_hold``
+     - The wire is given to express frames alone, and a preempted frame is not resumed, as under express traffic that never pauses.
 
 Immediate assertions in the class check its own rules: no express beat inside a fragment, no preemptable beat outside one, and no preemption of a frame that is not open. It counts per port the cycles in which an express beat is offered and not taken, which the scoreboard adds to the residence bound as MAC time.
 
@@ -264,9 +266,9 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - cov_abort_load, lean_cov_abort_load
      - Every RU port at line rate with 64-byte frames, and the DU ports at half their line rate with frames of any size. Thirty-two staging commands (new keys and keys of the traffic) are issued, and the entries are aborted 200 cycles after the load has started, and followed by a commit of nothing under the load. Then 16 new flow entries are staged and committed under the load, so that the completion replays the log, and a commit of nothing follows.
      - Ingress tready never low on a loaded port, classification of the later frames under the restored and the replayed bank, the residence bound of the lossless frames, the time of each abort (``METRIC abort_cycles_*``), no lossless drop, counters and an empty buffer.
-   * - pre_remap_stall
-     - Flow 0x0100 of RU port 0 remapped from preemptable queue 65 to preemptable queue 66 of DU port 8 while express traffic of three RU ports preempts its last old frame (9,216 bytes), and queue 66 moved to express by a PREEMPT write right after the commit. The MAC of port 8 runs at line rate.
-     - The first new frame of the flow starts after the last old one has ended, crossing time.
+   * - pre_remap_stall, pre_remap_stall_seed203
+     - Flow 0x0100 of RU port 0 remapped from preemptable queue 65 to preemptable queue 66 of DU port 8 while express traffic of three RU ports preempts its last old frame (9,216 bytes), and queue 66 moved to express by a PREEMPT write right after the commit. The MAC of port 8 runs at line rate. Once 1,024 bytes of the old frame are taken, the MAC holds the preemptable tready low until an express frame preempts it, and then keeps the old frame preempted (``resume_hold``) until 2,000 cycles after the new frames have entered, so the new frames reach the port while the old frame is open.
+     - The old frame is still open when the MAC releases it, the first new frame of the flow starts after the last old one has ended, crossing time.
    * - pre_early_last
      - Eight rounds on RU port 0 with its MAC in MAC_EARLY_LAST: a long preemptable frame F1 of queue 2, an express frame of queue 5 while F1 is open, then queue 2 moved to express (soon after, later, or after F1's last beat was taken) and its next frame F2.
      - F2 starts after F1 has ended, at least one last beat taken early.
@@ -597,12 +599,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - lub_tx does not elaborate with one output port (NUM_OUT=1), because the local queue part of its flush input becomes a reversed part-select. The formal harness of the stream-change rule therefore keeps two ports.
      - The shipped builds use two and eight ports. The parameter range was not widened.
-   * - pre_remap_stall
-     - The last old frame of the remapped flow is not preempted by an express frame within 20,000 cycles of its first 1,024 bytes, and the test stops on its own check of its stimulus. On revision fe48c7a this happened at seeds 203, 205 and 206 of six further seeds on the simulator, and under Verilator at the registered seed, which passes on the simulator.
-     - Not traced. It was not examined whether the express frames of the load reached port 8 in that window, or whether the design held them back. The test is left out of make coverage.
-   * - pre_remap_stall_seed203
-     - pre_remap_stall at seed 203 on the simulator, which stops on the same check of its stimulus.
-     - As for pre_remap_stall, not traced.
    * - \-
      - Release 1.1 is not named. On the preemption revision make synth, make pnr-lub_sched and make pnr-lub_tx were run and met their targets, and make gls passed smoke_ul and smoke_dl on its netlist, but the make eqcheck job of the downlink queue manager ended with no answer when its budget of 1,800 s ran out, after the kernel had stopped one of its engines for memory while the full synthesis ran beside it. VERSION still reads 0x0001_0000, and BUILD[3] tells a build with frame preemption.
      - The run of make eqcheck needs the machine to itself for its largest job. The units that preemption changed (lub_sched, both lub_tx, lub_recfg, lub_csr) and every other job but the two queue managers were proved.

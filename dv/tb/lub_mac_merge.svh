@@ -120,6 +120,7 @@ class lub_mac_merge;
   bit line_rate;
   int ready_percent;
   int preempt_ready_percent;
+  bit resume_hold;
 
   // wire, in 1/128 byte
   int rate;
@@ -155,6 +156,7 @@ class lub_mac_merge;
     line_rate = 1'b0;
     ready_percent = 100;
     preempt_ready_percent = 100;
+    resume_hold = 1'b0;
     restart();
   endfunction
 
@@ -256,9 +258,11 @@ class lub_mac_merge;
 
     // what the wire carries next: an express frame goes first, then the preemptable frame left
     // off, then a new one. Right after an express frame the next one may not be offered yet, so
-    // the preemptable stream waits a cycle.
+    // the preemptable stream waits a cycle. With resume_hold the wire stays with express traffic,
+    // as under an express load that never pauses.
     if (sending == WIRE_IDLE && !(express_taken && vif.m_tlast)) begin
       if (express_valid && !express_taken) start_wire(WIRE_EXPRESS);
+      else if (resume_hold) sending = WIRE_IDLE;
       else if (preempt_open) begin
         sending = WIRE_PREEMPT;
         fragment_bytes = 0;

@@ -149,7 +149,11 @@ class lub_test_pre_remap_stall extends lub_test_preempt;
     for (int i = 0; i < 6; i++) old_frames.push_back(put_frame(flow, i == 5 ? 9216 : 1518));
     wait_preempt_bytes(8, 1024, old_frames[$].id, 40000);
 
-    // remap and PREEMPT write while the last old frame is preempted by an express frame
+    // The MAC holds the preemptable tready low until an express frame preempts the last old
+    // frame, and then keeps the wire with express traffic until the new frames have had time to
+    // reach the port. Without the hold the old frame often ended before the next express frame
+    // of the random load arrived, or before the new frames reached the port.
+    env.monitor[8].preempt_ready_percent = 0;
     begin
       longint start;
       start = cycle_count;
@@ -162,12 +166,19 @@ class lub_test_pre_remap_stall extends lub_test_preempt;
       $display("METRIC pre_remap_stall_preempted_at=%0d bytes=%0d", cycle_count,
                env.monitor[8].preempt.data.size());
     end
+    env.monitor[8].resume_hold = 1'b1;
+    env.monitor[8].preempt_ready_percent = 100;
     env.stage_flow(0, 'h0100, KIND_UNICAST, 66, 2, 0, error);
     env.commit(10'h001, error, COMMIT_OK);
     set_preempt(8, 8'h02);
     for (int i = 0; i < 6; i++) new_frames.push_back(put_frame(flow, 64 + 200 * i));
     env.wait_applied(env.epoch);
     env.check_cross(0);
+    while (!env.driver[0].idle()) env.cycles(16);
+    env.cycles(2000);
+    if (env.scoreboard.end_of.exists(old_frames[$].id))
+      fail("the last old frame of the flow ended while the MAC held it");
+    env.monitor[8].resume_hold = 1'b0;
     loading = 1'b0;
     env.wait_drivers_idle();
     env.drain();
