@@ -180,9 +180,11 @@ class lub_env;
   task write(bit [15:0] addr, bit [31:0] data);
     longint start;
     start = cycle_count;
+    scoreboard.write_started();
     apb.reg_write(addr, data);
     model.write_reg(addr, data);
     model.log_streams(start, cycle_count);
+    scoreboard.write_ended();
   endtask
 
   // a write of some bytes: the model keeps the others
@@ -195,9 +197,11 @@ class lub_env;
     merged = data;
     if (model.predict_read(addr, old)) merged = (old & ~mask) | (data & mask);
     start = cycle_count;
+    scoreboard.write_started();
     apb.reg_write(addr, data, strobes);
     model.write_reg(addr, merged);
     model.log_streams(start, cycle_count);
+    scoreboard.write_ended();
   endtask
 
   task read(bit [15:0] addr, output bit [31:0] data);
@@ -744,6 +748,7 @@ class lub_env;
     $display("residence stamps checked %0d, bounds checked %0d, frames delivered %0d",
              scoreboard.tuser_checked, scoreboard.bound_checked, scoreboard.delivered_frames);
     foreach (monitor[p]) monitor[p].report();
+    scoreboard.write_ended();
     if (scoreboard.stream_checked > 0)
       $display("streams checked %0d", scoreboard.stream_checked);
     if (scoreboard.bound_unknown > 0)

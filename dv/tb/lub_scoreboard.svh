@@ -79,6 +79,15 @@ class lub_scoreboard;
   int stream_checked;
   int stream_slack;
 
+  // A register write changes the design's streams during its access, and the model only when it
+  // ends, so a frame that fails the stream check while one is in flight is checked again after it.
+  bit write_in_flight;
+  lub_model_frame deferred_result[$];
+  lub_frame deferred_frame[$];
+  int deferred_port[$];
+  stream_e deferred_stream[$];
+  longint deferred_present[$];
+
   // cycles in which a MAC held an offered express beat, as runs of cycles
   longint held_from[NumPorts][$];
   longint held_to[NumPorts][$];
@@ -462,6 +471,14 @@ class lub_scoreboard;
         allowed |= model.streams_configured(queue, from, present_cycle);
       end
     end
+    if (!allowed[stream] && write_in_flight) begin
+      deferred_result.push_back(result);
+      deferred_frame.push_back(frame);
+      deferred_port.push_back(port);
+      deferred_stream.push_back(stream);
+      deferred_present.push_back(present_cycle);
+      return;
+    end
     stream_checked++;
     if (!allowed[stream]) begin
       fail($sformatf(
@@ -470,6 +487,19 @@ class lub_scoreboard;
            allowed[STREAM_EXPRESS] ? "express" : "preemptable", from,
            queues.size() > 0 ? model.strict[queues[0]] : 0,
            {model.preempt_active[port], model.preempt_mask[port]}));
+    end
+  endfunction
+
+  function void write_started();
+    write_in_flight = 1'b1;
+  endfunction
+
+  // after the model has taken the write
+  function void write_ended();
+    write_in_flight = 1'b0;
+    while (deferred_result.size() > 0) begin
+      check_stream(deferred_port.pop_front(), deferred_result.pop_front(), deferred_stream.pop_front(),
+                   deferred_frame.pop_front(), deferred_present.pop_front());
     end
   endfunction
 
