@@ -333,6 +333,10 @@ Targets
      - Lossless frames dropped, from the scoreboard
      - recfg_random with ``+RECFG_OPS=1000`` (``make recfg-long``)
      - none in 1,000 committed operations (102 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,160 cycles (``make recfg-long``, revision 63bba68)
+   * - The same with PREEMPT writes mixed in
+     - As above, with one operation in five a PREEMPT write of a random port
+     - recfg_random with ``+RECFG_OPS=1000 +RECFG_PREEMPT=20`` (``make recfg-long RECFG_PREEMPT=20``)
+     - none in 1,000 committed operations, 289 of them PREEMPT writes (156 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,158 cycles (``make recfg-long RECFG_PREEMPT=20``, revision 48f01e6)
 
 The test list runs recfg_random with 500 operations to keep the suite short, and ``make recfg-long`` runs it with 1,000. ``make recfg-long RECFG_PREEMPT=20`` makes one operation in five a PREEMPT write, as pre_recfg_random does with 300.
 
