@@ -37,8 +37,8 @@ Global registers
    * - 0x0004
      - VERSION
      - RO
-     - 0x0001_0000
-     - [31:16] MAJOR, [15:0] MINOR, the release of the block and of this register map. Release 1.0 reads 0x0001_0000.
+     - 0x0001_0001
+     - [31:16] MAJOR, [15:0] MINOR, the release of the block and of this register map. Release 1.0 read 0x0001_0000, and release 1.1, which adds frame preemption, reads 0x0001_0001.
    * - 0x0008
      - BUILD
      - RO

@@ -3,7 +3,7 @@ package lub_csr_pkg;
   import lub_pkg::*;
 
   localparam logic [31:0] ID_VALUE = 32'h4C55_4254;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
   localparam int unsigned HIST_WIDTH_RESET = 4;
   localparam int unsigned HIST_ENTRIES = NUM_PRIOS * HIST_BINS;
   localparam int unsigned ENTRY_W = 8;

@@ -642,7 +642,7 @@ package lub_model_pkg;
         return 1'b1;
       end
       if (addr == RegId) value = 32'h4C55_4254;
-      else if (addr == RegVersion) value = 32'h0001_0000;
+      else if (addr == RegVersion) value = 32'h0001_0001;
       else if (addr == RegBuild) value = {28'd0, preempt_en, hist_en, shaper_en, mcast_en};
       else if (addr == RegIrqEnable) value = {28'd0, irq_enable};
       else if (addr == RegFlowEthertype) value = {16'd0, flow_ethertype};

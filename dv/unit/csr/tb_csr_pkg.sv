@@ -38,7 +38,7 @@ package tb_csr_pkg;
     function void build(bit preempt_en);
       // global
       add(16'h0000, ACC_RO, 32'h4C55_4254, 0);
-      add(16'h0004, ACC_RO, 32'h0001_0000, 0);
+      add(16'h0004, ACC_RO, 32'h0001_0001, 0);
       add(16'h0008, ACC_RO, preempt_en ? 32'h0000_000F : 32'h0000_0007, 0);
       add(16'h000C, ACC_RO, 32'h0000_0001, 0);
       add(16'h0010, ACC_RO, 16384, 0);
