@@ -149,9 +149,10 @@ module lub_tx
   // flush of one queue
   assign flush_prio  = flush_queue_i[PRIO_W-1:0];
 
+  // The port is shifted out rather than part-selected, because a single port has no port bits.
   always_comb begin
     for (int p = 0; p < NUM_OUT; p++) begin
-      port_flush[p] = flush_valid_i && (32'(flush_queue_i[LQ_W-1:PRIO_W]) == p);
+      port_flush[p] = flush_valid_i && ((32'(flush_queue_i) >> PRIO_W) == 32'(p));
     end
   end
 
