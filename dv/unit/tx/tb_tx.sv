@@ -671,164 +671,167 @@ module tb_tx
     end
   endfunction
 
-  // one clock cycle
-  task automatic step();
-    read_c due_read;
-    bit pop_seen;
-    int pop_seen_queue;
-    bit chain_seen;
-    lub_ptr_t chain_seen_ptr;
-    bit read_taken;
-    lub_ptr_t read_ptr;
-    int read_port;
-    logic [NUM_OUT-1:0] sel_seen_valid;
-    logic [NUM_OUT-1:0][PRIO_W-1:0] sel_seen_prio;
-    lub_stream_e [NUM_OUT-1:0] sel_seen_stream;
+  // One clock cycle. The task is kept in a class because Verilator inlines a task of the module
+  // at every call, and the calls of run would copy it dozens of times.
+  class cycle_c;
+    static task automatic step();
+      read_c due_read;
+      bit pop_seen;
+      int pop_seen_queue;
+      bit chain_seen;
+      lub_ptr_t chain_seen_ptr;
+      bit read_taken;
+      lub_ptr_t read_ptr;
+      int read_port;
+      logic [NUM_OUT-1:0] sel_seen_valid;
+      logic [NUM_OUT-1:0][PRIO_W-1:0] sel_seen_prio;
+      lub_stream_e [NUM_OUT-1:0] sel_seen_stream;
 
-    #1;
-    now = TS_W'(start_now + cycle);
-    rdata_valid = 1'b0;
-    if (reads.size() != 0 && reads[0].due == cycle) begin
-      due_read = reads.pop_front();
-      rdata_valid = 1'b1;
-      rdata_tag = lub_port_t'(PORT_BASE + due_read.port);
-      rdata = due_read.data;
-    end
-    chain_rd_data = '0;
-    if (chain_pending >= 0) begin
-      if (cell_frame.exists(int'(chain_ptr))) begin
-        frame_c frame = cell_frame[int'(chain_ptr)];
-        int index = cell_index[int'(chain_ptr)];
-        chain_rd_data.budget = frame.budgets[index];
-        if (index + 1 < frame.ptrs.size()) chain_rd_data.next = frame.ptrs[index+1];
-      end else begin
-        fail("chain read of a free cell");
+      #1;
+      now = TS_W'(start_now + cycle);
+      rdata_valid = 1'b0;
+      if (reads.size() != 0 && reads[0].due == cycle) begin
+        due_read = reads.pop_front();
+        rdata_valid = 1'b1;
+        rdata_tag = lub_port_t'(PORT_BASE + due_read.port);
+        rdata = due_read.data;
       end
-    end
-    for (int q = 0; q < int'(NQ); q++) begin
-      head[q] = (queues[q].size() != 0) ? queues[q][0].head : '0;
-    end
-    rd_ready = held_read || read_always || ($urandom_range(99) < 85);
-    for (int p = 0; p < NUM_OUT; p++) begin
-      // At line rate the two streams share the link, and the preemptable stream is held while an
-      // express beat is offered, as the MAC merge sublayer does.
-      bit link_ready = 1'b0;
-      if (line_rate) begin
-        sink_credit[p][0] += LINE_BITS;
-        link_ready = (sink_credit[p][0] >= int'(DATA_W));
-      end
-      for (int st = 0; st < NUM_STREAMS; st++) begin
-        bit valid = st ? pm_tvalid[p] : m_tvalid[p];
-        bit ready;
-        if (line_rate) begin
-          ready = link_ready && (st == 0 || !m_tvalid[p]);
-          if (valid && ready) sink_credit[p][0] -= DATA_W;
+      chain_rd_data = '0;
+      if (chain_pending >= 0) begin
+        if (cell_frame.exists(int'(chain_ptr))) begin
+          frame_c frame = cell_frame[int'(chain_ptr)];
+          int index = cell_index[int'(chain_ptr)];
+          chain_rd_data.budget = frame.budgets[index];
+          if (index + 1 < frame.ptrs.size()) chain_rd_data.next = frame.ptrs[index+1];
         end else begin
-          ready = ($urandom_range(99) < 80);
-        end
-        if (sink_stop[p][st]) ready = 1'b0;
-        if (st == 0) m_tready[p] = ready;
-        else pm_tready[p] = ready;
-        if (line_rate && mid_frame[p][st] && !valid) begin
-          if (st == 0) gaps++;
-          else preempt_gaps++;
+          fail("chain read of a free cell");
         end
       end
-      if (line_rate && !m_tvalid[p] && !pm_tvalid[p] && sink_credit[p][0] > int'(DATA_W))
-        sink_credit[p][0] = DATA_W;
-    end
-
-    #1;
-    select();
-
-    // a flush often hits the queue being selected in the same cycle
-    if (flush_wanted) begin
-      int p = $urandom_range(NUM_OUT - 1);
-      flush_wanted = 1'b0;
-      flush_valid  = 1'b1;
-      flush_queue  = LQ_W'($urandom_range(NQ - 1));
-      if (sel_valid[p] && $urandom_range(1) == 0)
-        flush_queue = LQ_W'(p * NUM_PRIOS + int'(sel_prio[p]));
-    end
-
-    #1;
-    check_engine();
-    check_lookahead();
-    check_streams();
-    check_rule();
-    busy_seen = queue_busy;
-    pop_seen = pop_valid;
-    pop_seen_queue = int'(pop_queue);
-    chain_seen = chain_rd_valid;
-    chain_seen_ptr = chain_rd_ptr;
-    read_taken = rd_valid && rd_ready;
-    read_ptr = rd_ptr;
-    read_port = int'(rd_tag) - int'(PORT_BASE);
-    sel_seen_valid = sel_valid;
-    sel_seen_prio = sel_prio;
-    sel_seen_stream = sel_stream;
-
-    @(posedge clk);
-    cycle++;
-    change_streams(pop_seen, pop_seen_queue);
-
-    // queue manager: pop, then flush, then new frames
-    selected_before = '{default: '{default: 0}};
-    if (pop_seen) begin
-      int queue = pop_seen_queue;
-      selected_before[pop_seen_queue/NUM_PRIOS][int'(sel_seen_stream[queue/NUM_PRIOS])] = 1'b1;
-      if (!sel_seen_valid[queue/NUM_PRIOS] || sel_seen_prio[queue/NUM_PRIOS] != PRIO_W'(queue % NUM_PRIOS)) begin
-        fail("pop of a queue that was not selected");
+      for (int q = 0; q < int'(NQ); q++) begin
+        head[q] = (queues[q].size() != 0) ? queues[q][0].head : '0;
       end
-      if (queues[queue].size() == 0) begin
-        fail("pop of an empty queue");
-      end else begin
-        frame_c frame = queues[queue].pop_front();
-        frame.popped = 1'b1;
-        frame.pop_cycle = cycle - 1;
-        frame.stream = int'(sel_seen_stream[queue/NUM_PRIOS]);
-        frame.idle_at_pop = (unsent[frame.port] == 0);
-        unsent[frame.port]++;
-        held_frames[queue][frame.stream]++;
-        pending_beats[frame.port][frame.stream] += beats(frame.len);
+      rd_ready = held_read || read_always || ($urandom_range(99) < 85);
+      for (int p = 0; p < NUM_OUT; p++) begin
+        // At line rate the two streams share the link, and the preemptable stream is held while an
+        // express beat is offered, as the MAC merge sublayer does.
+        bit link_ready = 1'b0;
+        if (line_rate) begin
+          sink_credit[p][0] += LINE_BITS;
+          link_ready = (sink_credit[p][0] >= int'(DATA_W));
+        end
+        for (int st = 0; st < NUM_STREAMS; st++) begin
+          bit valid = st ? pm_tvalid[p] : m_tvalid[p];
+          bit ready;
+          if (line_rate) begin
+            ready = link_ready && (st == 0 || !m_tvalid[p]);
+            if (valid && ready) sink_credit[p][0] -= DATA_W;
+          end else begin
+            ready = ($urandom_range(99) < 80);
+          end
+          if (sink_stop[p][st]) ready = 1'b0;
+          if (st == 0) m_tready[p] = ready;
+          else pm_tready[p] = ready;
+          if (line_rate && mid_frame[p][st] && !valid) begin
+            if (st == 0) gaps++;
+            else preempt_gaps++;
+          end
+        end
+        if (line_rate && !m_tvalid[p] && !pm_tvalid[p] && sink_credit[p][0] > int'(DATA_W))
+          sink_credit[p][0] = DATA_W;
       end
-    end
-    if (flush_valid) begin
-      int queue = int'(flush_queue);
-      while (queues[queue].size() != 0) begin
-        frame_c frame = queues[queue].pop_front();
-        by_first.delete(frame.key);
-        free_frame(frame);
-        frames_flushed++;
-      end
-      flushed_queue = queue;
-      flushed_cycle = cycle - 1;
-    end
-    if (generate_traffic && $urandom_range(999) < enqueue_percent) begin
-      enqueue($urandom_range(NQ - 1));
-    end
 
-    // buffer: accepted reads return in order two or three cycles later
-    chain_pending = chain_seen ? 1 : -1;
-    chain_ptr = chain_seen_ptr;
-    if (read_taken) begin
-      read_c read = new();
-      read_c report = new();
-      read.ptr  = read_ptr;
-      read.port = read_port;
-      read.data = cells[int'(read_ptr)];
-      read.due  = cycle + 1 + $urandom_range(1);
-      if (read.due <= last_due) read.due = last_due + 1;
-      last_due = read.due;
-      reads.push_back(read);
-      report.ptr = read_ptr;
-      released.push_back(report);
-    end
-    enable_before = port_enable;
-    pause_before  = pause;
-    note_disabled();
-    #1;
-  endtask
+      #1;
+      select();
+
+      // a flush often hits the queue being selected in the same cycle
+      if (flush_wanted) begin
+        int p = $urandom_range(NUM_OUT - 1);
+        flush_wanted = 1'b0;
+        flush_valid  = 1'b1;
+        flush_queue  = LQ_W'($urandom_range(NQ - 1));
+        if (sel_valid[p] && $urandom_range(1) == 0)
+          flush_queue = LQ_W'(p * NUM_PRIOS + int'(sel_prio[p]));
+      end
+
+      #1;
+      check_engine();
+      check_lookahead();
+      check_streams();
+      check_rule();
+      busy_seen = queue_busy;
+      pop_seen = pop_valid;
+      pop_seen_queue = int'(pop_queue);
+      chain_seen = chain_rd_valid;
+      chain_seen_ptr = chain_rd_ptr;
+      read_taken = rd_valid && rd_ready;
+      read_ptr = rd_ptr;
+      read_port = int'(rd_tag) - int'(PORT_BASE);
+      sel_seen_valid = sel_valid;
+      sel_seen_prio = sel_prio;
+      sel_seen_stream = sel_stream;
+
+      @(posedge clk);
+      cycle++;
+      change_streams(pop_seen, pop_seen_queue);
+
+      // queue manager: pop, then flush, then new frames
+      selected_before = '{default: '{default: 0}};
+      if (pop_seen) begin
+        int queue = pop_seen_queue;
+        selected_before[pop_seen_queue/NUM_PRIOS][int'(sel_seen_stream[queue/NUM_PRIOS])] = 1'b1;
+        if (!sel_seen_valid[queue/NUM_PRIOS] || sel_seen_prio[queue/NUM_PRIOS] != PRIO_W'(queue % NUM_PRIOS)) begin
+          fail("pop of a queue that was not selected");
+        end
+        if (queues[queue].size() == 0) begin
+          fail("pop of an empty queue");
+        end else begin
+          frame_c frame = queues[queue].pop_front();
+          frame.popped = 1'b1;
+          frame.pop_cycle = cycle - 1;
+          frame.stream = int'(sel_seen_stream[queue/NUM_PRIOS]);
+          frame.idle_at_pop = (unsent[frame.port] == 0);
+          unsent[frame.port]++;
+          held_frames[queue][frame.stream]++;
+          pending_beats[frame.port][frame.stream] += beats(frame.len);
+        end
+      end
+      if (flush_valid) begin
+        int queue = int'(flush_queue);
+        while (queues[queue].size() != 0) begin
+          frame_c frame = queues[queue].pop_front();
+          by_first.delete(frame.key);
+          free_frame(frame);
+          frames_flushed++;
+        end
+        flushed_queue = queue;
+        flushed_cycle = cycle - 1;
+      end
+      if (generate_traffic && $urandom_range(999) < enqueue_percent) begin
+        enqueue($urandom_range(NQ - 1));
+      end
+
+      // buffer: accepted reads return in order two or three cycles later
+      chain_pending = chain_seen ? 1 : -1;
+      chain_ptr = chain_seen_ptr;
+      if (read_taken) begin
+        read_c read = new();
+        read_c report = new();
+        read.ptr  = read_ptr;
+        read.port = read_port;
+        read.data = cells[int'(read_ptr)];
+        read.due  = cycle + 1 + $urandom_range(1);
+        if (read.due <= last_due) read.due = last_due + 1;
+        last_due = read.due;
+        reads.push_back(read);
+        report.ptr = read_ptr;
+        released.push_back(report);
+      end
+      enable_before = port_enable;
+      pause_before  = pause;
+      note_disabled();
+      #1;
+    endtask
+  endclass
 
   // flush marks every selected frame of the queue that has not started by the next cycle
   task automatic mark_flushed();
@@ -883,7 +886,7 @@ module tb_tx
           port_enable[p] = 1'b1;
         end
       end
-      step();
+      cycle_c::step();
       if (flush_valid) begin
         step_mark();
       end
@@ -893,7 +896,7 @@ module tb_tx
   // the frames left unstarted one cycle after the flush must come back
   task automatic step_mark();
     flush_valid = 1'b0;
-    step();
+    cycle_c::step();
     mark_flushed();
   endtask
 
