@@ -594,9 +594,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - mcast_flood at its seed gave, with another random frame mix (the testbench had drawn two more objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
      - Not traced, so it is not known whether the design or the model counts two copies wrongly. No test reproduces it now, because the testbench keeps its random state through the making of the stream sinks.
-   * - \-
-     - lub_tx does not elaborate with one output port (NUM_OUT=1), because the local queue part of its flush input becomes a reversed part-select. The formal harness of the stream-change rule therefore keeps two ports.
-     - The shipped builds use two and eight ports. The parameter range was not widened.
    * - pre_remap_stall
      - The last old frame of the remapped flow is not preempted by an express frame within 20,000 cycles of its first 1,024 bytes, and the test stops on its own check of its stimulus. On revision fe48c7a this happened at seeds 203, 205 and 206 of six further seeds on the simulator, and under Verilator at the registered seed, which passes on the simulator.
      - Not traced. It was not examined whether the express frames of the load reached port 8 in that window, or whether the design held them back. The test is left out of make coverage.
@@ -606,9 +603,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - Release 1.1 is not named. On the preemption revision make synth, make pnr-lub_sched and make pnr-lub_tx were run and met their targets, and make gls passed smoke_ul and smoke_dl on its netlist, but the make eqcheck job of the downlink queue manager ended with no answer when its budget of 1,800 s ran out, after the kernel had stopped one of its engines for memory while the full synthesis ran beside it. VERSION still reads 0x0001_0000, and BUILD[3] tells a build with frame preemption.
      - The run of make eqcheck needs the machine to itself for its largest job. The units that preemption changed (lub_sched, both lub_tx, lub_recfg, lub_csr) and every other job but the two queue managers were proved.
-   * - \-
-     - The Verilator build of the downlink transmit testbench with preemption (tx_dl_paused_priority in make coverage) ran for more than 23 minutes on a loaded machine, against the build limit of 30 minutes, and was stopped before it ended. The downlink tx unit tests have not been run under Verilator on the preemption revision.
-     - The unit testbench builds eight ports of two streams each. No faster build was tried.
    * - \-
      - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows one feature at a time.
