@@ -46,7 +46,9 @@ class Slots:
         os.mkfifo(fifo)
         self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK)
         os.write(self.fd, b"+" * (self.limit - 1))
-        os.environ["MAKEFLAGS"] = f"{os.environ.get('MAKEFLAGS', '')} -j{self.limit} --jobserver-auth=fifo:{fifo}"
+        # the flags go ahead of the variables that a make command line left after " -- "
+        flags, separator, variables = os.environ.get("MAKEFLAGS", "").partition(" -- ")
+        os.environ["MAKEFLAGS"] = f"{flags} -j{self.limit} --jobserver-auth=fifo:{fifo}{separator}{variables}"
 
     def take(self):
         # b"" for the own slot, a jobserver token, or None when no slot is free
