@@ -353,6 +353,10 @@ Cover points
      - Size class (runt, 64, 65 to 127, 128, 129, up to 1,518, jumbo, 9,216, oversize) crossed with RU or DU port, fault kind crossed with port kind, VLAN tag crossed with eCPRI.
    * - ``egress_cg``
      - Egress priority crossed with port kind, lossless crossed with port kind, multicast copies.
+   * - ``stream_cg``
+     - Express and preemptable stream crossed with port kind, for every frame sent.
+   * - ``fragment_cg``
+     - For every preemptable frame, sent whole, preempted once or preempted more than once, crossed with port kind, and whether its last beat was taken early.
    * - ``recfg_cg``
      - Every staging error and every commit error.
    * - ``drop_cg``

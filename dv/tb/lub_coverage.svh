@@ -27,6 +27,9 @@ class lub_coverage;
   int commit_error;
   drop_e drop;
   cover_event_e event_kind;
+  stream_e stream;
+  int fragments;
+  bit early_last;
 
   covergroup frame_cg;
     size_cp: coverpoint size {
@@ -79,6 +82,27 @@ class lub_coverage;
     }
   endgroup
 
+  covergroup stream_cg;
+    port_cp: coverpoint du;
+    stream_cp: coverpoint stream {
+      bins express = {STREAM_EXPRESS};
+      bins preemptable = {STREAM_PREEMPT};
+    }
+    stream_port_x: cross stream_cp, port_cp;
+  endgroup
+
+  // preemptable frames as the MAC merge sublayer sent them
+  covergroup fragment_cg;
+    port_cp: coverpoint du;
+    fragments_cp: coverpoint fragments {
+      bins whole = {1};
+      bins preempted_once = {2};
+      bins preempted_again = {[3 : 1000]};
+    }
+    early_last_cp: coverpoint early_last;
+    fragments_port_x: cross fragments_cp, port_cp;
+  endgroup
+
   covergroup drop_cg;
     drop_cp: coverpoint drop {bins reason[] = {[DROP_BAD : DROP_ADMISSION]};}
   endgroup
@@ -91,6 +115,8 @@ class lub_coverage;
     frame_cg  = new();
     egress_cg = new();
     recfg_cg  = new();
+    stream_cg = new();
+    fragment_cg = new();
     drop_cg   = new();
     event_cg  = new();
   endfunction
@@ -110,6 +136,19 @@ class lub_coverage;
     lossless = frame_lossless;
     multicast = frame_multicast;
     egress_cg.sample();
+  endfunction
+
+  function void sample_stream(int port, stream_e frame_stream);
+    du = port >= 8;
+    stream = frame_stream;
+    stream_cg.sample();
+  endfunction
+
+  function void sample_fragments(int port, int frame_fragments, bit frame_early_last);
+    du = port >= 8;
+    fragments = frame_fragments;
+    early_last = frame_early_last;
+    fragment_cg.sample();
   endfunction
 
   function void sample_stage(int error);
@@ -135,8 +174,9 @@ class lub_coverage;
   endfunction
 
   function void report();
-    $display("coverage frame %0.1f%% egress %0.1f%% recfg %0.1f%% drop %0.1f%% event %0.1f%%",
-             frame_cg.get_coverage(), egress_cg.get_coverage(), recfg_cg.get_coverage(),
-             drop_cg.get_coverage(), event_cg.get_coverage());
+    $display("coverage frame %0.1f%% egress %0.1f%% stream %0.1f%% fragment %0.1f%% recfg %0.1f%% drop %0.1f%% event %0.1f%%",
+             frame_cg.get_coverage(), egress_cg.get_coverage(), stream_cg.get_coverage(),
+             fragment_cg.get_coverage(), recfg_cg.get_coverage(), drop_cg.get_coverage(),
+             event_cg.get_coverage());
   endfunction
 endclass

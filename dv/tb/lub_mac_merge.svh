@@ -128,6 +128,7 @@ class lub_mac_merge;
   wire_state_e sending;
   bit preempt_open;
   int fragment_bytes;
+  int fragments;
   bit early;
 
   // statistics
@@ -165,6 +166,7 @@ class lub_mac_merge;
     sending = WIRE_IDLE;
     preempt_open = 1'b0;
     fragment_bytes = 0;
+    fragments = 0;
     early = 1'b0;
   endfunction
 
@@ -248,6 +250,7 @@ class lub_mac_merge;
       fragment_bytes += bytes;
       if (vif.pm_tlast) begin
         if (early) early_lasts++;
+        scoreboard.coverage.sample_fragments(port, fragments, early);
         preempt_open = 1'b0;
         early = 1'b0;
         sending = WIRE_IDLE;
@@ -270,6 +273,7 @@ class lub_mac_merge;
         start_wire(WIRE_PREEMPT);
         preempt_open = 1'b1;
         fragment_bytes = 0;
+        fragments = 1;
       end
     end
 
@@ -280,6 +284,7 @@ class lub_mac_merge;
       assert (preempt_open && !preempt.idle())
       else fail($sformatf("MAC of port %0d preempted no open frame", port));
       preemptions++;
+      fragments++;
       backlog += 24 * 128;
       wire_bytes += 24;
       start_wire(WIRE_EXPRESS);

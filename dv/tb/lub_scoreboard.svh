@@ -765,6 +765,7 @@ class lub_scoreboard;
     queue_bytes[queue] += data.size();
     queue_frames[queue]++;
     coverage.sample_egress(port, queue, outcome.lossless, outcome.entry.kind == KIND_MULTICAST);
+    coverage.sample_stream(port, stream);
     if (result.delivered_copies + result.flushed.size() >= result.copies_left) done(result);
   endfunction
 
