@@ -241,7 +241,7 @@ module tb #(
 
 `ifdef LUB_NETLIST
   // control outputs known once reset and initialization are over, for a start from unknown state
-  localparam int NumControls = 11;
+  localparam int NumControls = 15;
 
   logic [NumControls-1:0] control_unknown;
   bit [NumControls-1:0] control_reported;
@@ -251,10 +251,14 @@ module tb #(
       "RU egress tvalid",
       "RU egress tlast",
       "RU XOFF",
+      "RU preemptable tvalid",
+      "RU preemptable tlast",
       "DU ingress tready",
       "DU egress tvalid",
       "DU egress tlast",
       "DU XOFF",
+      "DU preemptable tvalid",
+      "DU preemptable tlast",
       "PREADY",
       "PSLVERR",
       "interrupt"
@@ -264,13 +268,17 @@ module tb #(
   assign control_unknown[1] = $isunknown(ru_m_tvalid);
   assign control_unknown[2] = $isunknown(ru_m_tlast);
   assign control_unknown[3] = $isunknown(ru_xoff);
-  assign control_unknown[4] = $isunknown(du_s_tready);
-  assign control_unknown[5] = $isunknown(du_m_tvalid);
-  assign control_unknown[6] = $isunknown(du_m_tlast);
-  assign control_unknown[7] = $isunknown(du_xoff);
-  assign control_unknown[8] = $isunknown(apb.pready);
-  assign control_unknown[9] = $isunknown(apb.pslverr);
-  assign control_unknown[10] = $isunknown(apb.irq);
+  assign control_unknown[4] = $isunknown(ru_pm_tvalid);
+  assign control_unknown[5] = $isunknown(ru_pm_tlast);
+  assign control_unknown[6] = $isunknown(du_s_tready);
+  assign control_unknown[7] = $isunknown(du_m_tvalid);
+  assign control_unknown[8] = $isunknown(du_m_tlast);
+  assign control_unknown[9] = $isunknown(du_xoff);
+  assign control_unknown[10] = $isunknown(du_pm_tvalid);
+  assign control_unknown[11] = $isunknown(du_pm_tlast);
+  assign control_unknown[12] = $isunknown(apb.pready);
+  assign control_unknown[13] = $isunknown(apb.pslverr);
+  assign control_unknown[14] = $isunknown(apb.irq);
 
   // outputs of registers read unknown before the first reset edge, which shows the start from X
   initial begin
