@@ -217,7 +217,7 @@ Synthesis
 
 Synthesis of the full-size default build at the slow corner (``make synth``) times the netlist in two ways. The figure before repair takes the clock as ideal, wires by fan-out alone and the cells as mapped, without the buffers and sizes that layout adds, so a net such as the write address of 32 register-file macros is charged with its whole load from one cell. The layout estimate adds a clock tree, wires by a rough placement, buffers at the ports and buffer trees on wide nets. Because the full design is not laid out, the estimate is the only timing of the paths between units. Each unit is also laid out alone and timed at both corners after repair (``make pnr``). The release counts the estimate of the whole design together with the routed timing of each unit, and the figure before repair is given for reference only.
 
-The tables below come from revision 63bba68, before frame preemption. On revision fe48c7a, with preemption, the estimate meets the clock by 36.0 ps, the latest paths being the carve path of the admission unit (+36.0 ps) and a new one from a selected-frame count of the downlink read engine to a frame count of the downlink queue manager (+38.2 ps) (README, section Measured results).
+The tables below come from revision 63bba68, before frame preemption. On revision 87c1e79, release 1.1 with preemption, the estimate meets the clock by 53.5 ps, the four latest paths running within the admission unit from its uplink pipeline to the copy budgets (README, section Measured results).
 
 The synthesis tool gives paths by the estimate only for the design as a whole, at most four of each kind, the worst first. For this design it lists four from register to register, four from port to register, four from register to port and none from port to port. No command of the tool times a chosen end point or unit by the estimate, and its other reports time before repair. The table groups the twelve paths of that report by the unit of their end point, where the outputs of ``lub_top`` count as one group. A unit without a listed path has no slack below that of the fourth register-to-register path (105.6 ps), and a unit listed with a path from a port only may also have an unlisted register-to-register path between 105.6 ps and that path's slack. No end point fails by the estimate. The figures come from ``make synth`` on revision 63bba68, at 2,500 ps.
 

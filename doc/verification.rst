@@ -488,12 +488,16 @@ Gate-level simulation
      - ``ru_m_tlast_o``, ``du_m_tlast_o``
    * - RU and DU XOFF
      - ``ru_xoff_o``, ``du_xoff_o``
+   * - RU and DU preemptable tvalid
+     - ``ru_pm_tvalid_o``, ``du_pm_tvalid_o``
+   * - RU and DU preemptable tlast
+     - ``ru_pm_tlast_o``, ``du_pm_tlast_o``
    * - APB
      - ``pready_o``, ``pslverr_o``
    * - Interrupt
      - ``irq_o``
 
-Each of the RU and DU rows counts as two groups and each APB output as one, 11 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
+Each of the RU and DU rows counts as two groups and each APB output as one, 15 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
 
 ``make synth`` and ``make gls`` on revision 63bba68 (1,859,469 cells, of which 355,733 registers and 6,501 macros), gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256.
 
@@ -523,6 +527,33 @@ Each of the RU and DU rows counts as two groups and each APB output as one, 11 i
      - 4.3 GB
 
 The two ran one after the other, each on one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram. smoke_ul took the same 14,005 cycles as on the RTL, and smoke_dl was not run on the RTL beside it.
+
+``make synth`` on revision 87c1e79, release 1.1 with frame preemption (1,977,543 cells, of which 391,080 registers), and ``make gls`` on its netlist with the testbench of revision e877c0b, which adds the preemptable tvalid and tlast of both port kinds to the checked groups, gave these results. The two ran side by side, each on one simulator thread, under the same limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Cycles
+     - Unknown before reset
+     - Checked cycles with an unknown control output
+     - Wall time
+     - Peak memory
+   * - smoke_ul
+     - passed
+     - 14,005
+     - 15 of 15 groups
+     - 0 of 12,939
+     - 598 s
+     - 4.5 GB
+   * - smoke_dl (``GLS_TEST=smoke_dl``)
+     - passed
+     - 12,759
+     - 15 of 15 groups
+     - 0 of 11,693
+     - 640 s
+     - 4.4 GB
 
 Running
 -------
@@ -605,9 +636,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - mcast_flood at its seed gave, with another random frame mix (the testbench had drawn two more objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
      - Not traced, so it is not known whether the design or the model counts two copies wrongly. No test reproduces it now, because the testbench keeps its random state through the making of the stream sinks.
    * - \-
-     - Release 1.1 is not named. On the preemption revision make synth, make pnr-lub_sched and make pnr-lub_tx were run and met their targets, and make gls passed smoke_ul and smoke_dl on its netlist, but the make eqcheck job of the downlink queue manager ended with no answer when its budget of 1,800 s ran out, after the kernel had stopped one of its engines for memory while the full synthesis ran beside it. VERSION still reads 0x0001_0000, and BUILD[3] tells a build with frame preemption.
-     - The run of make eqcheck needs the machine to itself for its largest job. The units that preemption changed (lub_sched, both lub_tx, lub_recfg, lub_csr) and every other job but the two queue managers were proved.
-   * - \-
      - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows one feature at a time.
    * - \-
@@ -617,13 +645,13 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 97.2 ps with no failing end point (make synth, revision 63bba68), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,782.6 ps at the slow corner over 21,331 end points, 16,147 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
+     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 53.5 ps with no failing end point (make synth, revision 87c1e79, release 1.1), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,771.5 ps at the slow corner over 22,167 end points, 16,265 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
      - The figure before repair times unsized cells with no buffers, which no layout leaves, and the smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. Two rounds of pipelining before that change took the figure before repair from -347.1 ps to -215.3 ps. Every unit laid out alone meets setup and hold at both corners (make pnr, revision 63bba68).
    * - \-
      - The synthesis tool gives paths by the layout estimate only for the whole design, at most four of each kind, so most units in the table of worst paths have only a lower bound by the estimate (105.6 ps), not a figure of their own.
      - No command of the tool times a chosen unit or end point by the estimate.
    * - \-
-     - The equivalence check of the downlink queue manager needs most of its budget of 1,800 s on two threads, so make eqcheck can end that job with no answer, which fails the target. On revision 63bba68 its first run used the whole budget and left 8 compare points undecided, and a second run of the job alone, with the same netlist, proved it with 1,611 s of check time.
+     - The equivalence check of the downlink queue manager needs most of its budget of 1,800 s on two threads, so make eqcheck can end that job with no answer, which fails the target. On revision 63bba68 its first run used the whole budget and left 8 compare points undecided, and a second run of the job alone, with the same netlist, proved it with 1,611 s of check time. For release 1.1 it was run as the only job of make eqcheck, beside make formal, and proved in 1,898 s in all.
      - The netlist has 625,907 cells, and the solver's time varies from run to run. The budget was not raised.
    * - \-
      - The hold repair on the extracted routes (make pnr, revision 63bba68) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
