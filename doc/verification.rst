@@ -687,8 +687,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - drr_long keeps DU port 8 oversubscribed only through the monitor's random tready at 50 %, and shows the backlog of the queues under test by QUEUE_FRAMES samples every 4,096 cycles, not in every cycle. It compares bytes a window with the model, not the order of service.
      - The 512-bit egress takes beats faster than 100G, so eight RU ports at line rate cannot keep it backlogged. The queue of priority 5 that is not under test can move where a round starts, so the model's order is printed and not checked.
    * - \-
-     - The last make coverage run reached 99.4 % of lines, 98.4 % of branches and 126 of 126 cover points. Unhit in rtl/ remain the false arms of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
-     - The false arm of each condition on MCAST_EN or SHAPER_EN cannot be taken in the default build, and the lean build, where it would be taken when lean_cov_csr writes those registers, gave no count for it. Whether Verilator removes the constant condition there before it places its counters was not checked. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
+     - The last make coverage run (revision 122cc4e) reached 99.6 % of lines, 98.4 % of branches and 147 of 147 cover points. Unhit in rtl/ remain the false arms of the four shaper, four multicast and one preemption build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, three arms of the remap holds, one of them the downlink direction, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
+     - The false arm of each condition on MCAST_EN, SHAPER_EN or PREEMPT_EN cannot be taken in the default build, and the lean build, where it would be taken when lean_cov_csr writes those registers, gave no count for it. Whether Verilator removes the constant condition there before it places its counters was not checked. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
    * - \-
      - Verilator 5.052 keeps one register for the ``$past`` of matching arguments in the copies of a generate loop, so an assertion on ``$past`` or ``$stable`` of a signal declared inside the loop checks the wrong copy under Verilator. FlushHeld of the flush unit was affected and is written on the indexed ports.
      - A fault of the coverage simulator. The generated code was searched once and no other assertion was affected, but no check finds new cases.
