@@ -1,12 +1,12 @@
 Lubumbashi-TM verification plan
 ===============================
 
-The top-level testbench drives every port of ``lub_top`` and checks what comes out against a transaction-level reference model written from the Lubumbashi-TM interface specification and its register map. It knows the block only through its ports and registers. The same testbench compiles for the full build and for the lean build (MCAST_EN, SHAPER_EN and HIST_EN at 0), and it runs on the simulator and on Verilator 5.052, which is used for line and branch coverage.
+The top-level testbench drives every port of ``lub_top`` and checks what comes out against a transaction-level reference model written from the Lubumbashi-TM interface specification and its register map. It knows the block only through its ports and registers. The same testbench compiles for the full build and for the lean build (MCAST_EN, SHAPER_EN, HIST_EN and PREEMPT_EN at 0), and it runs on the simulator and on Verilator 5.052, which is used for line and branch coverage.
 
 Testbench
 ---------
 
-The top module ``tb`` instantiates ``lub_top`` with the three build parameters, a core clock of 2.5 ns and an asynchronous register clock of 7 ns. Every run starts the design from a random state and runs with assertions on. The components are classes in ``lub_tb_pkg`` on virtual interfaces.
+The top module ``tb`` instantiates ``lub_top`` with the four build parameters, a core clock of 2.5 ns and an asynchronous register clock of 7 ns. Every run starts the design from a random state and runs with assertions on. The components are classes in ``lub_tb_pkg`` on virtual interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -15,11 +15,13 @@ The top module ``tb`` instantiates ``lub_top`` with the three build parameters, 
    * - Component
      - Function
    * - ``lub_port_if``
-     - One per port: ingress and egress AXI4-Stream, pause input and XOFF output, sized for the 512-bit ports.
+     - One per port: ingress, express egress and preemptable egress AXI4-Stream, pause input and XOFF output, sized for the 512-bit ports.
    * - ``lub_ingress_driver``
      - One per port. Sends frames at line rate with 20 bytes of wire overhead per frame (7.8125 bytes per cycle on RU ports, 31.25 on DU ports), or faster for stress. Honours tready and, when asked, XOFF of the frame's priority at frame starts. Inserts idle beats inside frames.
-   * - ``lub_egress_monitor``
-     - One per port. Collects frames, checks tkeep and tuser beat by beat, and drives tready, always high by default and random in backpressure runs.
+   * - ``lub_mac_merge``
+     - One per port, a model of the MAC merge sublayer described below. Drives the tready of both egress streams, always high on an idle express stream by default and random in backpressure runs.
+   * - ``lub_stream_sink``
+     - Two per port, one for each egress stream. Collects frames, checks tkeep and tuser beat by beat, and hands each frame with its stream to the scoreboard when its last beat is taken.
    * - ``lub_pause_driver``
      - Drives the pause inputs and records every change for the pause checks.
    * - ``lub_apb_driver``
@@ -39,21 +41,48 @@ The top module ``tb`` instantiates ``lub_top`` with the three build parameters, 
 
 Each frame carries the ingress port and a unique frame number in its source MAC address, so that every egress frame is matched to its stimulus. After every core reset each ingress driver sends one short frame first, which the model expects to be discarded and counted in RX_ERRORS.
 
+MAC merge sublayer
+------------------
+
+``lub_mac_merge`` stands for the MAC merge sublayer of IEEE 802.3br at each egress port. It carries one frame at a time on its wire. An express frame goes first, then a preemptable frame that was preempted, then a new preemptable frame. It takes a preemptable beat only while it sends that frame's fragment, and an express beat only while no fragment is being sent, so the express tready is held low while a fragment is finished. In the default mode it preempts the preemptable frame when an express beat is offered and the fragment sent has reached 64 x (1 + addFragSize) bytes, and never once it has taken the frame's last beat. It does not know the length of the rest of the frame, so the rule of IEEE 802.3br that the last fragment must also reach 64 bytes is not applied. Frames reach the scoreboard in the order of their last beats, which is their order of completion on the wire.
+
+With ``line_rate`` set, the MAC takes beats only while the bytes waiting for the wire stay within two beats, and the wire moves 7.8125 bytes a cycle on an RU port and 31.25 on a DU port. Every frame costs its length plus 20 bytes, and each preemption adds 24 bytes (the 4-byte mCRC of the fragment, 8 bytes of preamble, SMD-C and fragment count before the continuation, and 12 bytes of gap). Without ``line_rate`` it takes beats as fast as the block offers them, which is how the tests of release 1.0 run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Knob
+     - Effect
+   * - ``mode``
+     - MAC_PREEMPT (the default), MAC_NO_PREEMPT (an express frame waits for the end of the preemptable frame), or MAC_EARLY_LAST (while an express frame waits, the rest of the preemptable frame is taken at once, so its last beat is taken early, and nothing is preempted).
+   * - ``add_frag_size``
+     - addFragSize, 0 to 3.
+   * - ``line_rate``
+     - Beats taken at line rate, as above.
+   * - ``ready_percent``, ``preempt_ready_percent``
+     - Random tready of both streams, or of the preemptable stream alone.
+   * - ``resume_hold``
+     - The wire is given to express frames alone, and a preempted frame is not resumed, as under express traffic that never pauses.
+
+Immediate assertions in the class check its own rules: no express beat inside a fragment, no preemptable beat outside one, and no preemption of a frame that is not open. It counts per port the cycles in which an express beat is offered and not taken, which the scoreboard adds to the residence bound as MAC time.
+
 Reference model
 ---------------
 
-``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. The removal of a flow entry gives one hold for each distinct destination of its port's PCP entries as staged for the commit, which parks only the frames whose PCP names that destination. A log row of a flow entry staged and removed again before the commit is taken as such a removal, with the queues of the port's committed PCP table as its old queues. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame.
+``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, whose fences count a frame once its last beat has been taken on either stream, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. The removal of a flow entry gives one hold for each distinct destination of its port's PCP entries as staged for the commit, which parks only the frames whose PCP names that destination. A log row of a flow entry staged and removed again before the commit is taken as such a removal, with the queues of the port's committed PCP table as its old queues. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame. It keeps PREEMPT of every port, and for every queue the streams it has been configured for since the last core reset, with each change in force from some cycle of its register write.
 
 Checks
 ------
 
 * Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port. Every copy of a multicast frame comes from the classification of its first copy, and the frame must send as many copies as that classification gives.
 * Frames of one ingress port leave each queue in their arrival order, and frames of one flow leave each port in their arrival order. A frame the model expects to be admitted and that another frame of its queue overtakes is reported as lost.
-* The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat.
-* A lossless frame in a strict queue leaves within its bound: 40 cycles plus the port time of the lossless frames that were on the port or ahead of it, plus the port time of the longest lower-class frame on the wire after it arrived. The check is skipped while the port is paused or backpressured.
+* The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat, on either stream.
+* A queue is selected only while its stream is the configured one (PREEMPT, STRICT and PREEMPT_EN), so a frame leaves on a stream that its queue (either queue, for a frame of a commit window) was configured for at some cycle from 16 cycles before its arrival to its first beat. A frame never starts on one stream while a frame of its queue is open on the other.
+* A lossless frame in a strict queue leaves within its bound: 40 cycles plus the port time of the lossless frames that were on the port or ahead of it, plus the port time of the longest lower-class frame on either stream after it arrived, plus the MAC time of the port's express stream from its arrival to its first beat. The check is skipped while the port is paused or under random backpressure.
 * No frame of a priority starts while that priority was paused for the whole time in which the frame could have started.
 * Egress tkeep is all ones except on the last beat, tuser is zero after the first beat, an egress beat is held until taken, and no ingress port is ready during a core reset (assertions in ``tb``).
-* After the traffic has drained, every frame the model admits has left, and the counters RX_FRAMES, RX_BYTES, RX_ERRORS, RX_DROPS, TX_FRAMES, TX_BYTES, ENQ_FRAMES, DEQ_FRAMES, DROP_FRAMES and ENQ_BYTES match the model, and FREE_CELLS, CHARGED_CELLS, QUEUE_DEPTH and QUEUE_FRAMES show an empty buffer.
+* After the traffic has drained, every frame the model admits has left, and the counters RX_FRAMES, RX_BYTES, RX_ERRORS, RX_DROPS, TX_FRAMES, TX_BYTES (express frames), TXP_FRAMES, TXP_BYTES (preemptable frames, in the tests that use them), ENQ_FRAMES, DEQ_FRAMES, DROP_FRAMES and ENQ_BYTES match the model, and FREE_CELLS, CHARGED_CELLS, QUEUE_DEPTH and QUEUE_FRAMES show an empty buffer.
 * Register read-back of configuration registers matches the model, and so does STAGE_STATUS.LOG_COUNT after every staging command.
 * The residence-time histogram bins match the stamps of the frames sent, by class, in the tests that end with the common close (smoke, pause_mid_frame, shaper, stage_errors). They read zero in the lean build.
 * No XOFF bit of a lossy class is ever set.
@@ -237,6 +266,39 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - cov_abort_load, lean_cov_abort_load
      - Every RU port at line rate with 64-byte frames, and the DU ports at half their line rate with frames of any size. Thirty-two staging commands (new keys and keys of the traffic) are issued, and the entries are aborted 200 cycles after the load has started, and followed by a commit of nothing under the load. Then 16 new flow entries are staged and committed under the load, so that the completion replays the log, and a commit of nothing follows.
      - Ingress tready never low on a loaded port, classification of the later frames under the restored and the replayed bank, the residence bound of the lossless frames, the time of each abort (``METRIC abort_cycles_*``), no lossless drop, counters and an empty buffer.
+   * - pre_remap_stall, pre_remap_stall_seed203
+     - Flow 0x0100 of RU port 0 remapped from preemptable queue 65 to preemptable queue 66 of DU port 8 while express traffic of three RU ports preempts its last old frame (9,216 bytes), and queue 66 moved to express by a PREEMPT write right after the commit. The MAC of port 8 runs at line rate. Once 1,024 bytes of the old frame are taken, the MAC holds the preemptable tready low until an express frame preempts it, and then keeps the old frame preempted (``resume_hold``) until 2,000 cycles after the new frames have entered, so the new frames reach the port while the old frame is open.
+     - The old frame is still open when the MAC releases it, the first new frame of the flow starts after the last old one has ended, crossing time.
+   * - pre_early_last
+     - Eight rounds on RU port 0 with its MAC in MAC_EARLY_LAST: a long preemptable frame F1 of queue 2, an express frame of queue 5 while F1 is open, then queue 2 moved to express (soon after, later, or after F1's last beat was taken) and its next frame F2.
+     - F2 starts after F1 has ended, at least one last beat taken early.
+   * - pre_strict_pause
+     - Lossless frames of strict queue 71 among lossy frames of preemptable priorities 0 to 3 on DU port 8, from eight RU ports, with the mask of priority 7 set halfway. Then classes 1 and 2 made lossless in their round-robin queues, and priority 1 paused while priorities 1 and 2 arrive on the preemptable stream.
+     - Residence bound with MAC time on enough lossless frames, no lossless drop, 90 % or more of the priority 2 frames sent during the pause.
+   * - pre_no_preempt, pre_frag3
+     - The lossless load of pre_strict_pause with the MAC of port 8 in MAC_NO_PREEMPT, or with addFragSize 3.
+     - Residence bound with MAC time, no preemption and some express MAC time in the first, preemptions in the second.
+   * - pre_commit_25g
+     - A 9,216-byte preemptable frame to RU port 0 preempted by 9,216-byte express frames, a commit naming port 0 while both are open, then more frames on both streams and a drain of port 0 by a commit.
+     - Crossing within 1,300 cycles for both commits, no frame cut, zero QUEUE_DEPTH of the port's queues and 16,384 FREE_CELLS after the drain.
+   * - pre_recfg_random
+     - recfg_random with 300 operations and ``+RECFG_PREEMPT=20``, which makes one operation in five a PREEMPT write of a random port (ACTIVE three times in four, a random mask), with a random addFragSize on every MAC.
+     - As recfg_random, with TXP_FRAMES and TXP_BYTES.
+   * - pre_throughput
+     - throughput with PREEMPT at ACTIVE on every port, mask 0x0F on the DU ports and one of the two downlink priorities of each RU port, the MACs preempting without the line-rate limit.
+     - As throughput (99.5 % of the offered bytes on each DU port, both streams together), preemptable frames on every port.
+   * - pre_drr_shares
+     - drr_long (one window) with every priority of DU port 8 preemptable, so that its four round-robin queues share the preemptable stream beside strict express queues, and priority 5 of RU port 3 preemptable beside its two round-robin queues on the express stream. Express goes first on the wire, so the round robins of one stream are measured on each port.
+     - The shares of drr_long on each stream, preemptable frames on port 8.
+   * - pre_reset_core, pre_reset_reg
+     - Random traffic on every port with four preemptable priorities and line-rate MACs, and the core or the register domain reset alone once both streams of a port are in the middle of a frame. A PREEMPT write in the first register cycle after the core reset, or a PREEMPT read in the first cycle after the register reset.
+     - PSLVERR for the early write, PREEMPT and the TXP counters at zero after the core reset, PREEMPT unchanged by the register reset, counters and an empty buffer.
+   * - pre_drain
+     - Large frames from every RU port to a preemptable and an express queue of DU port 8, and the port disabled by a commit once both of its streams are in the middle of a frame.
+     - No frame cut, the MAC idle soon after the applied epoch, no frame started after it, an empty buffer, and traffic again once the port is enabled.
+   * - pre_registers, lean_pre_registers
+     - PREEMPT of every port written with its reserved bits set and with byte strobes, then traffic with four preemptable priorities on every port.
+     - Reset values and read-back against the model, TXP counters, preemptable frames on both DU ports; in the lean build every PREEMPT and TXP register reads zero and every frame is express.
 
 The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
 
@@ -271,8 +333,12 @@ Targets
      - Lossless frames dropped, from the scoreboard
      - recfg_random with ``+RECFG_OPS=1000`` (``make recfg-long``)
      - none in 1,000 committed operations (102 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,160 cycles (``make recfg-long``, revision 63bba68)
+   * - The same with PREEMPT writes mixed in
+     - As above, with one operation in five a PREEMPT write of a random port
+     - recfg_random with ``+RECFG_OPS=1000 +RECFG_PREEMPT=20`` (``make recfg-long RECFG_PREEMPT=20``)
+     - none in 1,000 committed operations, 289 of them PREEMPT writes (156 more refused, each with HOLD_PENDING), no order fault, crossing at most 1,158 cycles (``make recfg-long RECFG_PREEMPT=20``, revision 48f01e6)
 
-The test list runs recfg_random with 500 operations to keep the suite short, and ``make recfg-long`` runs it with 1,000.
+The test list runs recfg_random with 500 operations to keep the suite short, and ``make recfg-long`` runs it with 1,000. ``make recfg-long RECFG_PREEMPT=20`` makes one operation in five a PREEMPT write, as pre_recfg_random does with 300.
 
 Cover points
 ------------
@@ -287,6 +353,10 @@ Cover points
      - Size class (runt, 64, 65 to 127, 128, 129, up to 1,518, jumbo, 9,216, oversize) crossed with RU or DU port, fault kind crossed with port kind, VLAN tag crossed with eCPRI.
    * - ``egress_cg``
      - Egress priority crossed with port kind, lossless crossed with port kind, multicast copies.
+   * - ``stream_cg``
+     - Express and preemptable stream crossed with port kind, for every frame sent.
+   * - ``fragment_cg``
+     - For every preemptable frame, sent whole, preempted once or preempted more than once, crossed with port kind, and whether its last beat was taken early.
    * - ``recfg_cg``
      - Every staging error and every commit error.
    * - ``drop_cg``
@@ -315,8 +385,12 @@ The hardest units have testbenches of their own, each with an independent model 
      - The read counts at 64 cells and at full size under a release in every cycle while the walker sends a cell in every cycle: the walker never waits, both lanes meet on one cell in one cycle and in consecutive cycles, every cell is freed once, with its charge, within 8 cycles of its last read.
    * - recfg_holds
      - Remap holds: two commits fencing one queue, each hold ending at its own fence, HOLD_PENDING while a hold stands and for a flow or PCP entry of a port whose other kind of entry has a hold, a hold whose old queue is empty, holds with several old queues and counts that wrap, holds from a queue to a group and from a group to a queue, a move to a group that reaches the old queue and needs no hold, removals that give one hold for each distinct queue or group and class of the port's staged PCP entries with the set of PCPs that name it, a removal committed with a PCP entry of its port, a destination among the old queues that gives no hold, removal holds counted against REMAP_FULL, and the wait of the application on holds whose new queues include a disabled queue.
-   * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words
-     - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies, the reservation raised while lossy copies hold the descriptors, the copy state set by the XOFF threshold alone, and a port at the reset copy budgets fed by both DU ports, with no lossless copy refused while its port-priority's copy state is clear), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words, and the application of a commit that disables the new queue of a standing remap hold, which waits until the hold has ended, while a commit that disables another queue does not.
+   * - recfg_open_wait
+     - The application of a commit that disables a port waits until no frame is open on the port's egress, with the flush of its queues finished earlier or later than that, and open frames of enabled ports hold back no application.
+   * - recfg_fence_end
+     - A remap fence passes only once the frames it counts have ended on the wire, been returned or been flushed. Twelve frames of the old queue are selected and not ended at once, two leave in one cycle, a later commit flushes the two never selected, and the last frame is held on the wire for 300 cycles. The hold ends within 4 cycles of the last end.
+   * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words, csr_regs_no_preempt
+     - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies, the reservation raised while lossy copies hold the descriptors, the copy state set by the XOFF threshold alone, and a port at the reset copy budgets fed by both DU ports, with no lossless copy refused while its port-priority's copy state is clear), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words, the preemption registers with frames of both streams of every port counted in one cycle, and the same registers reading zero in a build without preemption, and the application of a commit that disables the new queue of a standing remap hold, which waits until the hold has ended, while a commit that disables another queue does not.
    * - adm_drop_pulses
      - A one-cell lossless frame without budget dropped in each direction in every cycle for 70,000 cycles, then none: the lossless-drop output against a model of its pulse queue in every cycle, through the limit of the pending count and the drain of the pulses after the last drop.
    * - tx_dl_copies
@@ -329,7 +403,7 @@ The hardest units have testbenches of their own, each with an independent model 
 Formal proofs
 -------------
 
-``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. With a flow hold, a PCP hold, or the two holds of a removed flow entry and the hold that adds the entry back, they prove by induction that a frame is parked exactly when it belongs to the held flow and ends while its hold stands and before that hold's append, that each side list counts its parked frames and that the held-cell count includes them, and bounded to 7 cycles that a side list is appended only after the flow's frames have left every old queue. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. Given those free properties it proves by induction that the held-cell count equals the queued, in-flight and copy-held cells, and it proves to 7 cycles that a valid head is a queued frame or copy of its own queue. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless, headroom and queue counts and the headroom total equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_holds, formal_qm_holds_pcp, formal_qm_holds_removal, formal_qm_mcast). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. With a flow hold, a PCP hold, or the two holds of a removed flow entry and the hold that adds the entry back, they prove by induction that a frame is parked exactly when it belongs to the held flow and ends while its hold stands and before that hold's append, that each side list counts its parked frames and that the held-cell count includes them, and bounded to 7 cycles that a side list is appended only after the flow's frames have left every old queue. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. Given those free properties it proves by induction that the held-cell count equals the queued, in-flight and copy-held cells, and it proves to 7 cycles that a valid head is a queued frame or copy of its own queue. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless, headroom and queue counts and the headroom total equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. A harness of the uplink transmit unit with the scheduler of one port, four queues in use and PREEMPT, STRICT and the MAC's treadys free in every cycle proves, bounded to 12 cycles from reset, that no queue has frames selected or started and not ended on both streams, that a frame starts only as the oldest selected frame of its queue and on the stream it was selected for, and that a queue is selected only on its configured stream. Its cover run reaches a move of a queue to each stream while a frame is open on the stream it leaves. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_holds, formal_qm_holds_pcp, formal_qm_holds_removal, formal_qm_mcast, formal_preempt). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
 
 Protocol models
 ---------------
@@ -366,7 +440,7 @@ Coverage
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows are deliberate test bugs, never switches in the design. They were drawn by ``dv/mutants/draw.sh``, which picks lines of each unit with shuf, half of them in control logic, and gives each line the first fault of a fixed list of operators that fits it. A row is killed when its test fails, the testbench's cycle watchdog included. A build error or a run stopped at the runner's time limit is no kill. At most two rows may be waived, each with its reason in the table.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows are deliberate test bugs, never switches in the design. They were drawn by ``dv/mutants/draw.sh``, which picks lines of each unit with shuf, half of them in control logic, and gives each line the first fault of a fixed list of operators that fits it. Given ``--since`` and a revision, it draws only from the lines added or changed since that revision, so that a later draw covers new logic. A later draw only adds rows. ``dv/mutants/run.sh`` followed by row ids runs only those rows. A row is killed when its test fails, the testbench's cycle watchdog included. A build error or a run stopped at the runner's time limit is no kill. At most two rows may be waived, each with its reason in the table.
 
 A row whose test passes is proved equivalent or counts as a failure. ``dv/mutants/equiv.py`` renames every module of the mutated copy and instantiates the module named for the row in ``dv/mutants/equiv.tsv`` twice on the same inputs. Yosys gives it the forward cone of the mutated register, through logic and registers. A register named ``*_q`` outside that cone has the same next state in both copies, so the mutated copy takes it from the original, and the logic that then has the same inputs in both copies is merged. Outputs outside the cone are equal for the same reason. The script asserts in every cycle that the outputs in the cone match, that the registers in the cone match, and a condition under which the mutated register may differ. SymbiYosys proves the assertions by k-induction from the state after a reset, and the reset stays a free input, so the proof covers every input sequence, later resets included. The condition is the argument for the row, written so that the solver checks it.
 
@@ -390,7 +464,11 @@ A row whose test passes is proved equivalent or counts as a failure. ``dv/mutant
      - The valid flag of the hold check's match stage of lub_recfg_holds resets to one.
      - Proved equivalent at the ports of lub_recfg_holds. The flag may differ only while its key matches no hold, which is the case after a reset.
 
-Every row drawn is still in the table. A row follows its text when a change moves or reformats it, and the scripts apply it to the one line that holds that text. Two rows changed otherwise. m015 was drawn on the strict-priority pop of the transmit port, with its ``||`` turned into ``&&``. The per-queue selected-frame FIFOs removed that line, and the row was moved, with the same fault, to the pop line that replaced it (``|`` turned into ``&``), where tx_dl kills it. m030 survived all_ports and got a test of its own, merge_backpressure, which kills it. Before adm_drop_pulses and the proofs above, m005 and m011 were waived, and m016 and m032 were called equivalent by a miter bounded to 24 and 5 cycles from reset, which proved nothing past that depth. That bounded check has been removed. ``make mutants`` ends with the counts of rows killed, proved equivalent, waived and not killed, and fails on any row not killed, proved or waived.
+Every row drawn is still in the table. A row follows its text when a change moves or reformats it, and the scripts apply it to the one line that holds that text. m015 was drawn on the strict-priority pop of the transmit port, with its ``||`` turned into ``&&``. The per-queue selected-frame FIFOs removed that line, and the row was moved, with the same fault, to the pop line that replaced it (``|`` turned into ``&``). The two transmit streams of frame preemption then moved rows m012 to m017 to the lines that now do their jobs, each with its original fault. m012 still holds the strict requests of lub_sched (``eligible & strict_cfg`` turned into ``|``). m013 is on the selection valid, which now takes the strict selection or the go of either stream (``||`` turned into ``&&``). m014 is on the round-robin request of each stream (``!=`` turned into ``==``). m015 is on the loop that adds the start of each stream to the return pop of lub_tx_port (``pop | ...`` turned into ``pop & ...``). m016 and m017 are still on the read register of lub_tx_engine, whose requests are now the streams of each port. m016 resets the last-cell flag to one, and m017 takes the multicast flag from the next request. sched_drr kills m012 to m014 and tx_dl kills m015 and m017, and m016 is still proved equivalent. m030 survived all_ports and got a test of its own, merge_backpressure, which kills it. Before adm_drop_pulses and the proofs above, m005 and m011 were waived, and m016 and m032 were called equivalent by a miter bounded to 24 and 5 cycles from reset, which proved nothing past that depth. That bounded check has been removed.
+
+Rows m035 to m046 were drawn with ``--since c82ef07`` over the lines that frame preemption added or changed: four in lub_sched, four in the transmit unit, two in lub_recfg_flush and two in lub_csr_hist. The rows on the tie-offs of the preemptable stream in lub_tx_port (m039 and m042) name tx_dl_no_preempt, because those lines are elaborated only in a build without preemption. All twelve are killed. sched_preempt_switch kills m035 to m038, three of them through its model of the selection and m035 through the assertion that a busy queue keeps its stream. tx_dl_preempt kills m040 and m041, tx_dl_no_preempt kills m039 and m042, recfg_open_wait kills m043 and m044, and csr_regs kills m045 and m046 on the histogram bins it reads against its model.
+
+``make mutants`` ends with the counts of rows killed, proved equivalent, waived and not killed, and fails on any row not killed, proved or waived.
 
 Gate-level simulation
 ---------------------
@@ -410,12 +488,16 @@ Gate-level simulation
      - ``ru_m_tlast_o``, ``du_m_tlast_o``
    * - RU and DU XOFF
      - ``ru_xoff_o``, ``du_xoff_o``
+   * - RU and DU preemptable tvalid
+     - ``ru_pm_tvalid_o``, ``du_pm_tvalid_o``
+   * - RU and DU preemptable tlast
+     - ``ru_pm_tlast_o``, ``du_pm_tlast_o``
    * - APB
      - ``pready_o``, ``pslverr_o``
    * - Interrupt
      - ``irq_o``
 
-Each of the RU and DU rows counts as two groups and each APB output as one, 11 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
+Each of the RU and DU rows counts as two groups and each APB output as one, 15 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
 
 ``make synth`` and ``make gls`` on revision 63bba68 (1,859,469 cells, of which 355,733 registers and 6,501 macros), gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256.
 
@@ -445,6 +527,33 @@ Each of the RU and DU rows counts as two groups and each APB output as one, 11 i
      - 4.3 GB
 
 The two ran one after the other, each on one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram. smoke_ul took the same 14,005 cycles as on the RTL, and smoke_dl was not run on the RTL beside it.
+
+``make synth`` on revision 87c1e79, release 1.1 with frame preemption (1,977,543 cells, of which 391,080 registers), and ``make gls`` on its netlist with the testbench of revision e877c0b, which adds the preemptable tvalid and tlast of both port kinds to the checked groups, gave these results. The two ran side by side, each on one simulator thread, under the same limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Cycles
+     - Unknown before reset
+     - Checked cycles with an unknown control output
+     - Wall time
+     - Peak memory
+   * - smoke_ul
+     - passed
+     - 14,005
+     - 15 of 15 groups
+     - 0 of 12,939
+     - 598 s
+     - 4.5 GB
+   * - smoke_dl (``GLS_TEST=smoke_dl``)
+     - passed
+     - 12,759
+     - 15 of 15 groups
+     - 0 of 11,693
+     - 640 s
+     - 4.4 GB
 
 Running
 -------
@@ -524,11 +633,11 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Issue
      - Reason
    * - \-
-     - mcast_flood at its seed gave, with another random frame mix (the testbench, in a change that was not kept, drew two more random objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
-     - Not traced, so it is not known whether the design or the model counts two copies wrongly. No registered test reproduces it.
+     - mcast_flood at its seed gave, with another random frame mix (the testbench had drawn two more objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
+     - Not traced, so it is not known whether the design or the model counts two copies wrongly. No test reproduces it now, because the testbench keeps its random state through the making of the stream sinks.
    * - \-
-     - The later work of the requirements is not built: frame preemption (IEEE 802.1Qbu) on egress, time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
-     - It follows release 1.0, one feature at a time.
+     - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
+     - It follows one feature at a time.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented. Cells are still written into that bank at that rate, so ingress slows and does not stop, and free cells return to the other banks as egress reads them. The allocator unit tests leave the last free cells in one bank, and no top-level test does.
@@ -536,13 +645,13 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 97.2 ps with no failing end point (make synth, revision 63bba68), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,782.6 ps at the slow corner over 21,331 end points, 16,147 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
+     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 53.5 ps with no failing end point (make synth, revision 87c1e79, release 1.1), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,771.5 ps at the slow corner over 22,167 end points, 16,265 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
      - The figure before repair times unsized cells with no buffers, which no layout leaves, and the smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. Two rounds of pipelining before that change took the figure before repair from -347.1 ps to -215.3 ps. Every unit laid out alone meets setup and hold at both corners (make pnr, revision 63bba68).
    * - \-
      - The synthesis tool gives paths by the layout estimate only for the whole design, at most four of each kind, so most units in the table of worst paths have only a lower bound by the estimate (105.6 ps), not a figure of their own.
      - No command of the tool times a chosen unit or end point by the estimate.
    * - \-
-     - The equivalence check of the downlink queue manager needs most of its budget of 1,800 s on two threads, so make eqcheck can end that job with no answer, which fails the target. On revision 63bba68 its first run used the whole budget and left 8 compare points undecided, and a second run of the job alone, with the same netlist, proved it with 1,611 s of check time.
+     - The equivalence check of the downlink queue manager needs most of its budget of 1,800 s on two threads, so make eqcheck can end that job with no answer, which fails the target. On revision 63bba68 its first run used the whole budget and left 8 compare points undecided, and a second run of the job alone, with the same netlist, proved it with 1,611 s of check time. For release 1.1 it was run as the only job of make eqcheck, beside make formal, and proved in 1,898 s in all.
      - The netlist has 625,907 cells, and the solver's time varies from run to run. The budget was not raised.
    * - \-
      - The hold repair on the extracted routes (make pnr, revision 63bba68) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
@@ -578,8 +687,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - drr_long keeps DU port 8 oversubscribed only through the monitor's random tready at 50 %, and shows the backlog of the queues under test by QUEUE_FRAMES samples every 4,096 cycles, not in every cycle. It compares bytes a window with the model, not the order of service.
      - The 512-bit egress takes beats faster than 100G, so eight RU ports at line rate cannot keep it backlogged. The queue of priority 5 that is not under test can move where a round starts, so the model's order is printed and not checked.
    * - \-
-     - The last make coverage run reached 99.4 % of lines, 98.4 % of branches and 126 of 126 cover points. Unhit in rtl/ remain the false arms of the four shaper and four multicast build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, a pending admission drop, two arms of the multicast holds, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
-     - The false arm of each condition on MCAST_EN or SHAPER_EN cannot be taken in the default build, and the lean build, where it would be taken when lean_cov_csr writes those registers, gave no count for it. Whether Verilator removes the constant condition there before it places its counters was not checked. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
+     - The last make coverage run (revision 122cc4e) reached 99.6 % of lines, 98.4 % of branches and 147 of 147 cover points. Unhit in rtl/ remain the false arms of the four shaper, four multicast and one preemption build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, three arms of the remap holds, one of them the downlink direction, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
+     - The false arm of each condition on MCAST_EN, SHAPER_EN or PREEMPT_EN cannot be taken in the default build, and the lean build, where it would be taken when lean_cov_csr writes those registers, gave no count for it. Whether Verilator removes the constant condition there before it places its counters was not checked. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
    * - \-
      - Verilator 5.052 keeps one register for the ``$past`` of matching arguments in the copies of a generate loop, so an assertion on ``$past`` or ``$stable`` of a signal declared inside the loop checks the wrong copy under Verilator. FlushHeld of the flush unit was affected and is written on the indexed ports.
      - A fault of the coverage simulator. The generated code was searched once and no other assertion was affected, but no check finds new cases.

@@ -363,8 +363,8 @@ class lub_test_pause_mid_frame extends lub_test;
     // wait for a priority 5 frame in the middle of the wire
     forever begin
       @(posedge env.ctrl_vif.clk);
-      if (env.monitor[out_port].data.size() > 2000) begin
-        pcp = env.monitor[out_port].data[14];
+      if (env.monitor[out_port].express.data.size() > 2000) begin
+        pcp = env.monitor[out_port].express.data[14];
         if (pcp[7:5] == 5) break;
       end
     end
@@ -387,7 +387,7 @@ class lub_test_pause_mid_frame extends lub_test;
       fail($sformatf("port %0d started %0d frames of paused priority 5", out_port, late));
     if (others == 0)
       fail($sformatf("port %0d sent nothing of other priorities during the pause", out_port));
-    if (env.monitor[out_port].aborted != 0) fail("a frame was cut by the pause");
+    if (env.monitor[out_port].express.aborted != 0) fail("a frame was cut by the pause");
     env.coverage.sample_event(EVENT_PAUSE_HELD_FRAME);
     env.pause.set_bit(out_port, 5, 1'b0);
     env.stall_ok = 1'b0;
@@ -1118,6 +1118,7 @@ endclass
 `include "lub_tests_cov.svh"
 `include "lub_tests_vcases.svh"
 `include "lub_tests_drr.svh"
+`include "lub_tests_preempt.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1341,6 +1342,10 @@ function automatic lub_test make_test(string name, lub_env env);
     return make_vholds_test(name, env);
     "hold_staged_removal", "mcast_residence_uplink": return make_vcases_test(name, env);
     "drr_long": return make_drr_test(name, env);
+    "pre_remap_stall", "pre_early_last", "pre_strict_pause", "pre_mac_modes", "pre_commit_25g",
+        "pre_throughput", "pre_drr_shares", "pre_reset_core", "pre_reset_reg", "pre_drain",
+        "pre_registers":
+    return make_preempt_test(name, env);
     default: return null;
   endcase
 endfunction

@@ -128,6 +128,9 @@ class lub_test_drr_long extends lub_test;
     end
   endtask
 
+  virtual task configure_streams();
+  endtask
+
   // a few frames in every queue under test
   task wait_backlog(lub_drr_port target);
     bit [31:0] value;
@@ -323,6 +326,7 @@ class lub_test_drr_long extends lub_test;
     env.apply_plan(env.plan);
     configure(uplink, 4'd3);
     configure(downlink, 4'd2);
+    configure_streams();
 
     // the DU egress takes beats at about its line rate, so that the RU ports oversubscribe it
     env.monitor[uplink.port].set_ready(50);
