@@ -65,22 +65,30 @@ gls:
 	echo "gls $(GLS_TEST): $$status, log in $(GLS_DIR)/$(GLS_TEST).log"; test $$status = passed
 
 # layout of each unit through the stock flow, with the router in place of openroad, smallest first,
-# outside CI; the port delays count from the clock at a register of the unit
-PNR_UNITS ?= lub_sched lub_rx lub_alloc lub_cls lub_tx lub_adm lub_merge lub_buf lub_recfg lub_csr lub_qm
-# parameters of the units laid out at a reduced size, given to synthesis in place of the default build's
+# outside CI; the port delays count from the clock at a register of the unit. A job is a unit, or a
+# unit with a suffix for another of its parameter sets in the default build (pnr-lub_qm-dl)
+PNR_JOBS ?= lub_sched lub_rx lub_rx-du lub_alloc lub_cls lub_tx lub_tx-dl lub_adm lub_merge lub_merge-dl \
+  lub_buf lub_recfg lub_csr lub_qm lub_qm-dl
+# parameters of each job that is not a unit in its own defaults, given to synthesis in place of the
+# default build's; lub_buf and both queue managers at a reduced size
 PNR_PARAMS_lub_buf ?= ROWS=64
 PNR_PARAMS_lub_qm ?= CELLS=1024
+PNR_PARAMS_lub_rx-du ?= DATA_W=512 PORT=8
+PNR_PARAMS_lub_merge-dl ?= NUM_IN=2
+PNR_PARAMS_lub_tx-dl ?= NUM_OUT=8 DATA_W=64 QUEUE_BASE=0 FIFO_CELLS=2
+PNR_PARAMS_lub_qm-dl ?= NUM_OUT=8 QUEUE_BASE=0 MCAST_EN=1 CELLS=1024
+pnr_unit = $(firstword $(subst -, ,$(1)))
 pnr_params = $(if $(PNR_PARAMS_$(1)),$(PNR_PARAMS_$(1)),$(lub_PARAMS))
 pnr_dir = $(BUILD)/pnr/$(1)
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(call pnr_dir,$(1))) DESIGN_NAME=$(1) \
-  SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$(1))/synth/$(1).v) \
+  WORK_HOME=$(abspath $(call pnr_dir,$(1))) DESIGN_NAME=$(call pnr_unit,$(1)) \
+  SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$(1))/synth/$(call pnr_unit,$(1)).v) \
   OPENROAD_EXE=$$(command -v laypnr) LUB_PORT_CLOCK_AT_REGISTER=1 \
   NUM_CORES=$(NUM_CORES)
 pnr:
 	@status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
-	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/results.txt || status=1; \
+	for job in $(PNR_JOBS); do $(MAKE) --no-print-directory pnr-$$job || status=1; done; \
+	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_JOBS) | tee $(BUILD)/pnr/results.txt || status=1; \
 	exit $$status
 
 pnr-%:
@@ -88,7 +96,7 @@ pnr-%:
 	@rm -rf $(call pnr_dir,$*)
 	@mkdir -p $(call pnr_dir,$*)/synth
 	@SYNTH_STAGES=$(abspath $(call pnr_dir,$*)/synth/stages) \
-	  $(SYNTH) $* $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(call pnr_params,$*) \
+	  $(SYNTH) $(call pnr_unit,$*) $(lub_FILES) syn/$(TOP).sdc $(call pnr_dir,$*)/synth $(call pnr_params,$*) \
 	  > $(call pnr_dir,$*)/synth/synth.log 2>&1 || { echo "pnr $*: synthesis failed"; exit 1; }
 	@! grep '^Warning: \[SDC-' $(call pnr_dir,$*)/synth/synth.log || { echo "pnr $*: the constraints do not fit"; exit 1; }
 	@status=passed; \
@@ -100,31 +108,32 @@ pnr-%:
 	python3 syn/pnr_report.py $(BUILD)/pnr $* > $(call pnr_dir,$*)/report.txt 2>&1 || status=failed; \
 	echo "pnr $*: $$status, logs in $(call pnr_dir,$*)"; test $$status = passed
 
-# equivalence of a unit's routed netlist with its source and the parameters of its layout, as the
-# last step of pnr-UNIT or alone on a layout already made
+# equivalence of a job's routed netlist with its source and the parameters of its layout, as the
+# last step of pnr-JOB or alone on a layout already made
 comma := ,
 empty :=
 space := $(empty) $(empty)
-pnr_prove = EQCHECK_THREADS=$(EQCHECK_THREADS) EQCHECK_SOURCES=$(lub_FILES) \
-  EQCHECK_NETLIST=$(call pnr_dir,$(1))/results/asap7/$(1)/base/6_final.v \
+pnr_prove = EQCHECK_THREADS=$(EQUIV_THREADS) EQCHECK_SOURCES=$(lub_FILES) \
+  EQCHECK_NETLIST=$(call pnr_dir,$(1))/results/asap7/$(call pnr_unit,$(1))/base/6_final.v \
   EQCHECK_STAGES=$(call pnr_dir,$(1))/synth/stages \
-  tools/eqcheck.sh $(call pnr_dir,$(1)) equivalence:$(1):$(subst $(space),$(comma),$(strip $(call pnr_params,$(1))))
-eqcheck-pnr-%:
+  tools/eqcheck.sh $(call pnr_dir,$(1)) \
+  equivalence:$(call pnr_unit,$(1)):$(subst $(space),$(comma),$(strip $(call pnr_params,$(1))))
+equiv-pnr-%:
 	@$(call pnr_prove,$*)
 
 # equivalence of each unit's netlist with its source, one job for each set of parameters in the
 # default build, outside CI
-EQCHECK_JOBS := merge_ul:lub_merge merge_dl:lub_merge:NUM_IN=2 rx_ru:lub_rx rx_du:lub_rx:DATA_W=512,PORT=8 \
+EQUIV_JOBS := merge_ul:lub_merge merge_dl:lub_merge:NUM_IN=2 rx_ru:lub_rx rx_du:lub_rx:DATA_W=512,PORT=8 \
   sched:lub_sched alloc:lub_alloc recfg:lub_recfg buf:lub_buf cls:lub_cls adm:lub_adm tx_ul:lub_tx \
   tx_dl:lub_tx:NUM_OUT=8,DATA_W=64,QUEUE_BASE=0,FIFO_CELLS=2 csr:lub_csr qm_ul:lub_qm \
   qm_dl:lub_qm:NUM_OUT=8,QUEUE_BASE=0,MCAST_EN=1
-EQCHECK_THREADS ?= 4
-EQCHECK_PARALLEL ?= 1
-eqcheck:
-	@test -n "$(FLOW_HOME)" || { echo "eqcheck: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/eqcheck
-	@EQCHECK_THREADS=$(EQCHECK_THREADS) EQCHECK_PARALLEL=$(EQCHECK_PARALLEL) tools/eqcheck.sh $(BUILD)/eqcheck $(EQCHECK_JOBS) \
-	  | tee $(BUILD)/eqcheck/results.txt
+EQUIV_THREADS ?= 4
+EQUIV_PARALLEL ?= 1
+equiv:
+	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/equiv
+	@EQCHECK_THREADS=$(EQUIV_THREADS) EQCHECK_PARALLEL=$(EQUIV_PARALLEL) tools/eqcheck.sh $(BUILD)/equiv $(EQUIV_JOBS) \
+	  | tee $(BUILD)/equiv/results.txt
 
 # the tools that CI runs
 tools-check:
