@@ -14,7 +14,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl
 SLANG_LINT := slang --quiet -Werror --top $(TOP)
 TEST_ARGS ?=
 
-.PHONY: ci ci-checks lint elab test drr-long recfg-long formal coverage mutants model synth gls pnr eqcheck tools-check tools-versions sim-templates clean
+.PHONY: ci ci-checks lint elab test drr-long recfg-long formal coverage mutants model synth gls pnr equiv tools-check tools-versions sim-templates clean
 
 # the checks of ci run side by side on CI_JOBS slots, the longest first, and the runners take
 # their further slots from the jobserver of this make, so that the checks share one count.

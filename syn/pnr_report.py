@@ -35,7 +35,9 @@ def worst_slack(block):
 
 
 def route_faults(unit_dir, unit):
-    report = unit_dir / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt"
+    # a job is a unit, or a unit and a suffix for another parameter set
+    module = unit.split("-")[0]
+    report = unit_dir / "reports" / "asap7" / module / "base" / "5_route_drc.rpt"
     if report.exists():
         return str(len(re.findall(r"^\s*violation type", report.read_text(), re.M)))
     log = unit_dir / "flow.log"
@@ -88,7 +90,7 @@ def unit_row(pnr_dir, unit):
 
 def main():
     if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py PNR_DIR UNIT ..")
+        sys.exit("usage: pnr_report.py PNR_DIR JOB ..")
     pnr_dir = Path(sys.argv[1])
     columns = ["unit"] + [f"{c} {k}" for c in CORNERS for k in CHECKS]
     columns += ["area", "utilization", "route faults", "parasitics", "equivalence", "proof s"]
