@@ -667,7 +667,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revisions e3b53ec and 63bba68).
    * - \-
      - The equivalence reference of lub_rx, lub_adm, lub_csr, lub_recfg and the downlink lub_qm has findings of unknown values (constants, indexes and a memory read), which the proof takes as free inputs. They have not been reviewed one by one.
-     - Every job was proved with them (make eqcheck, revision 63bba68, the downlink queue manager in its second run), and no design change was traced to them.
+     - Every job was proved with them (make equiv, then named make eqcheck, revision 63bba68, the downlink queue manager in its second run), and no design change was traced to them.
    * - \-
      - The layouts have no layout-versus-schematic check. The proof of make pnr covers the netlist that the router writes from its database, not the connectivity of the GDS.
      - The macros have no GDS in the platform, and no such check was set up.
