@@ -160,7 +160,7 @@ A cell of 1,124 bits is kept in two register arrays, one for its 1,024 data bits
 Throughput
 ----------
 
-The worst frame size is 129 bytes, which needs two cells for 149 bytes on the wire. At 200 Gb/s per direction that is 336 million cells per second against 400 million cycles, so each direction has 16 % of its cell slots to spare. Discards and flushes use the walker's own chain-memory port and read no buffer data, and the walker counts the cells of flushed copies through a port of the read counts of its own. A DU port at line rate needs one cell every 4.1 cycles, and the read engine can serve one port every other cycle because each cell read waits for the chain read that gives the next pointer.
+The worst frame size is 129 bytes, which needs two cells for 149 bytes on the wire. At 200 Gb/s per direction that is 336 million cells per second against 400 million cycles, so each direction has 16 % of its cell slots to spare. Discards and flushes use the walker's own chain-memory port and read no buffer data, and the walker counts the cells of flushed copies through a port of the read counts of its own. A DU port at line rate needs one cell every 4.1 cycles, and the read engine can serve one port every other cycle because each cell read waits for the chain read that gives the next pointer. The read engine of the RU ports arbitrates 16 streams, which leaves too little of the cycle of a grant for its chain read to reach the chain memory, so that chain read is registered. The engine therefore serves one stream every third cycle, where an RU port at line rate needs one cell every 16.4 cycles. The budget of a cell comes with its chain entry, so on the RU ports the release report of each read leaves a cycle later than on the DU ports.
 
 Residence-time budget
 ---------------------

@@ -82,6 +82,10 @@ module lub_tx
   localparam int unsigned LOOKAHEAD_BEATS = 8;
   localparam int unsigned STREAMS = PREEMPT_EN ? NUM_STREAMS : 1;
   localparam int unsigned NUM_REQ = NUM_OUT * STREAMS;
+  // With the 16 streams of the RU ports to arbitrate, the chain read of a grant cannot also reach
+  // the chain memory in the same cycle, so it is registered. A stream then reads a cell every
+  // three cycles, where an RU port needs one every 16.4 cycles at line rate.
+  localparam bit CHAIN_STAGE = NUM_OUT > NUM_DU;
 
   lub_frame_t  [NUM_OUT-1:0]                port_frame;
   logic        [NUM_OUT-1:0][NUM_PRIOS-1:0] room;
@@ -236,9 +240,10 @@ module lub_tx
 
   // read engine
   lub_tx_engine #(
-      .NUM_OUT   (NUM_OUT),
-      .PORT_BASE (PORT_BASE),
-      .PREEMPT_EN(PREEMPT_EN)
+      .NUM_OUT    (NUM_OUT),
+      .PORT_BASE  (PORT_BASE),
+      .PREEMPT_EN (PREEMPT_EN),
+      .CHAIN_STAGE(CHAIN_STAGE)
   ) u_engine (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

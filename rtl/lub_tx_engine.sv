@@ -6,6 +6,7 @@ module lub_tx_engine
     parameter int unsigned NUM_OUT = NUM_DU,
     parameter int unsigned PORT_BASE = NUM_RU,
     parameter bit PREEMPT_EN = 1'b1,
+    parameter bit CHAIN_STAGE = 1'b0,
     localparam int unsigned STREAMS = PREEMPT_EN ? NUM_STREAMS : 1,
     localparam int unsigned NUM_REQ = NUM_OUT * STREAMS,
     localparam int unsigned OUT_W = (NUM_OUT > 1) ? $clog2(NUM_OUT) : 1
@@ -60,6 +61,8 @@ module lub_tx_engine
   logic                       slot_free;
   logic                       accept;
   lub_budget_e                budget;
+  logic                       chain_read;
+  logic        [   REQ_W-1:0] chain_read_req;
 
   // read register, presented to the buffer until accepted
   logic                       rd_valid_q;
@@ -74,6 +77,7 @@ module lub_tx_engine
   logic        [  NUM_RU-1:0] rd_members_q;
   lub_budget_e                rd_budget_q;
   logic                       rd_fresh_q;
+  logic                       rd_early_q;
 
   logic                       chain_pending_q;
   logic        [   REQ_W-1:0] chain_req_q;
@@ -121,9 +125,37 @@ module lub_tx_engine
 
   assign grant_o = gnt;
 
-  // the chain read goes out with the grant so that the cursor is ready two cycles later
-  assign chain_rd_valid_o = gnt_valid && !req_last_i[gnt_idx];
-  assign chain_rd_ptr_o = req_ptr_i[gnt_idx];
+  // chain read of each granted cell but the last of its frame
+  assign chain_read = gnt_valid && !req_last_i[gnt_idx];
+
+  // The chain read goes out with the grant, so that the cursor is ready two cycles later.
+  // CHAIN_STAGE registers it instead, which keeps the requests of the streams, and the pause and
+  // enable inputs behind them, off the address of the chain memory.
+  if (CHAIN_STAGE) begin : g_chain_stage
+    logic                 valid_q;
+    lub_ptr_t             ptr_q;
+    logic     [REQ_W-1:0] req_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+        ptr_q   <= '0;
+        req_q   <= '0;
+      end else begin
+        valid_q <= chain_read;
+        ptr_q   <= req_ptr_i[gnt_idx];
+        req_q   <= gnt_idx;
+      end
+    end
+
+    assign chain_rd_valid_o = valid_q;
+    assign chain_rd_ptr_o   = ptr_q;
+    assign chain_read_req   = req_q;
+  end else begin : g_chain_direct
+    assign chain_rd_valid_o = chain_read;
+    assign chain_rd_ptr_o   = req_ptr_i[gnt_idx];
+    assign chain_read_req   = gnt_idx;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,7 +163,7 @@ module lub_tx_engine
       chain_req_q     <= '0;
     end else begin
       chain_pending_q <= chain_rd_valid_o;
-      chain_req_q     <= gnt_idx;
+      chain_req_q     <= chain_read_req;
     end
   end
 
@@ -145,6 +177,9 @@ module lub_tx_engine
 
   // read register
   assign accept = rd_valid_q && rd_ready_i;
+
+  // The chain entry of the cell arrives in the cycle of rd_fresh_q, which rd_early_q announces a
+  // cycle ahead when the chain read is registered.
   assign budget = rd_fresh_q ? chain_rd_data_i.budget : rd_budget_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -159,6 +194,7 @@ module lub_tx_engine
       rd_members_q  <= '0;
       rd_budget_q   <= BUDGET_NONE;
       rd_fresh_q    <= 1'b0;
+      rd_early_q    <= 1'b0;
     end else if (gnt_valid) begin
       rd_valid_q    <= 1'b1;
       rd_ptr_q      <= req_ptr_i[gnt_idx];
@@ -169,13 +205,15 @@ module lub_tx_engine
       rd_mcast_q    <= req_mcast_i[gnt_idx];
       rd_members_q  <= req_members_i[gnt_idx];
       rd_budget_q   <= req_last_budget_i[gnt_idx];
-      rd_fresh_q    <= !req_last_i[gnt_idx];
+      rd_fresh_q    <= !CHAIN_STAGE && !req_last_i[gnt_idx];
+      rd_early_q    <= CHAIN_STAGE && !req_last_i[gnt_idx];
     end else begin
       if (accept) begin
         rd_valid_q <= 1'b0;
       end
       rd_budget_q <= budget;
-      rd_fresh_q  <= 1'b0;
+      rd_fresh_q  <= rd_early_q;
+      rd_early_q  <= 1'b0;
     end
   end
 
@@ -185,6 +223,75 @@ module lub_tx_engine
   assign rd_port = req_port(rd_req_q);
   assign rd_tag_o = lub_port_t'(PORT_BASE + 32'(rd_port));
 
+  // accepted read on its way to the release report
+  logic                      rel_take;
+  lub_release_t              rel_next;
+  logic         [NUM_RU-1:0] rel_next_members;
+  logic         [ OUT_W-1:0] rel_next_port;
+  logic                      rel_waiting;
+  logic         [ OUT_W-1:0] rel_waiting_port;
+
+  // With the chain read registered, a read can be accepted before the chain entry that holds its
+  // budget arrives. Every accepted read then waits a cycle, so that the reports keep their order.
+  if (CHAIN_STAGE) begin : g_rel_stage
+    logic                      wait_q;
+    logic                      chain_q;
+    lub_release_t              rel_q;
+    logic         [NUM_RU-1:0] members_q;
+    logic         [ OUT_W-1:0] port_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q    <= 1'b0;
+        chain_q   <= 1'b0;
+        rel_q     <= '0;
+        members_q <= '0;
+        port_q    <= '0;
+      end else begin
+        wait_q <= accept;
+        if (accept) begin
+          chain_q      <= rd_early_q;
+          port_q       <= rd_port;
+          rel_q.ptr    <= rd_ptr_q;
+          rel_q.budget <= budget;
+          rel_q.acct   <= rd_acct_q;
+          rel_q.mcast  <= rd_mcast_q;
+          rel_q.last   <= rd_last_q;
+          members_q    <= rd_members_q;
+        end
+      end
+    end
+
+    always_comb begin
+      rel_next = rel_q;
+      if (chain_q) begin
+        rel_next.budget = chain_rd_data_i.budget;
+      end
+    end
+
+    assign rel_take = wait_q;
+    assign rel_next_members = members_q;
+    assign rel_next_port = port_q;
+    assign rel_waiting = wait_q;
+    assign rel_waiting_port = port_q;
+
+    `LUB_ASSERT(ChainBudgetDue, wait_q && chain_q |-> chain_pending_q && !rel_q.last)
+  end else begin : g_rel_direct
+    always_comb begin
+      rel_next.ptr    = rd_ptr_q;
+      rel_next.budget = budget;
+      rel_next.acct   = rd_acct_q;
+      rel_next.mcast  = rd_mcast_q;
+      rel_next.last   = rd_last_q;
+    end
+
+    assign rel_take = accept;
+    assign rel_next_members = rd_members_q;
+    assign rel_next_port = rd_port;
+    assign rel_waiting = 1'b0;
+    assign rel_waiting_port = '0;
+  end
+
   // release report of each accepted read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,15 +300,11 @@ module lub_tx_engine
       rel_members_o <= '0;
       rel_port_q    <= '0;
     end else begin
-      rel_valid_o <= accept;
-      if (accept) begin
-        rel_port_q   <= rd_port;
-        rel_o.ptr    <= rd_ptr_q;
-        rel_o.budget <= budget;
-        rel_o.acct   <= rd_acct_q;
-        rel_o.mcast  <= rd_mcast_q;
-        rel_o.last   <= rd_last_q;
-        rel_members_o <= rd_members_q;
+      rel_valid_o <= rel_take;
+      if (rel_take) begin
+        rel_port_q    <= rel_next_port;
+        rel_o         <= rel_next;
+        rel_members_o <= rel_next_members;
       end
     end
   end
@@ -209,7 +312,7 @@ module lub_tx_engine
   always_comb begin
     for (int p = 0; p < NUM_OUT; p++) begin
       reading_o[p] = (rd_valid_q && (rd_port == OUT_W'(p))) || (rel_valid_o && (rel_port_q == OUT_W'(
-          p)));
+          p))) || (rel_waiting && (rel_waiting_port == OUT_W'(p)));
     end
   end
 
@@ -267,6 +370,7 @@ module lub_tx_engine
   `LUB_ASSERT(ReadHeldUntilAccepted, rd_valid_q && !rd_ready_i |=> rd_valid_q && $stable
                                      ({rd_ptr_q, rd_req_q, rd_lossless_q}))
   `LUB_ASSERT(OneGrant, $onehot0(gnt))
+  `LUB_ASSERT(OneChainResult, $onehot0(chain_valid_o))
   `LUB_ASSERT(OneCellReadPerCycle, $onehot0(cell_valid_o))
   `LUB_ASSERT(LosslessFirst,
               gnt_valid && !(req_lossless_i[gnt_idx] && express[gnt_idx]) |-> (lossless_req == '0))
