@@ -51,6 +51,15 @@ if {[info exists ::env(NUM_CORES)]} {
 foreach parameter $parameters {
   read_rtl -parameter $parameter
 }
+
+# Submodules proved by jobs of their own stay black boxes. Each set of parameters gets a box name
+# of its own, because the equivalence checker reads no parameters on instances.
+if {[info exists ::env(SYNTH_BOXES)] && $::env(SYNTH_BOXES) ne ""} {
+  read_rtl -boxes_by_parameters
+  foreach module $::env(SYNTH_BOXES) {
+    read_rtl -blackbox $module
+  }
+}
 read_rtl -top $top
 read_rtl -define LUB_RAM_MACROS
 

@@ -122,11 +122,22 @@ equiv-pnr-%:
 	@$(call pnr_prove,$*)
 
 # equivalence of each unit's netlist with its source, one job for each set of parameters in the
-# default build, outside CI
+# default build, outside CI. The downlink queue manager as a whole needs nearly all of the budget, so
+# its submodules and RAM wrappers are proved alone with the parameters that lub_qm gives them, and
+# lub_qm then with these as black boxes (QM_DL_BOXES).
+QM_DL_BOXES := lub_qm_holds,lub_qm_queues,lub_qm_copies,lub_qm_walker,lub_qm_count,lub_ram_1r1w
 EQUIV_JOBS := merge_ul:lub_merge merge_dl:lub_merge:NUM_IN=2 rx_ru:lub_rx rx_du:lub_rx:DATA_W=512,PORT=8 \
   sched:lub_sched alloc:lub_alloc recfg:lub_recfg buf:lub_buf cls:lub_cls adm:lub_adm tx_ul:lub_tx \
   tx_dl:lub_tx:NUM_OUT=8,DATA_W=64,QUEUE_BASE=0,FIFO_CELLS=2 csr:lub_csr qm_ul:lub_qm \
-  qm_dl:lub_qm:NUM_OUT=8,QUEUE_BASE=0,MCAST_EN=1
+  qm_dl_holds:lub_qm_holds:NQ=64,QUEUE_BASE=0 \
+  qm_dl_queues:lub_qm_queues:NQ=64,COPIES=1,SLOTS=1024,STAMP_W=16 \
+  qm_dl_copies:lub_qm_copies:NQ=64,SLOTS=1024,STAMP_W=16 \
+  qm_dl_walker:lub_qm_walker:RET_DEPTH=32,COPY_PORTS=8 \
+  qm_dl_count:lub_qm_count:CELLS=16384 \
+  qm_dl_chain:lub_ram_1r1w:DEPTH=16384,WIDTH=17 \
+  qm_dl_desc:lub_ram_1r1w:DEPTH=16384,WIDTH=127 \
+  qm_dl_link:lub_ram_1r1w:DEPTH=16384,WIDTH=14 \
+  qm_dl:lub_qm:NUM_OUT=8,QUEUE_BASE=0,MCAST_EN=1:$(QM_DL_BOXES)
 EQUIV_THREADS ?= 4
 EQUIV_PARALLEL ?= 1
 equiv:
