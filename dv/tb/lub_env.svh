@@ -749,6 +749,7 @@ class lub_env;
              scoreboard.tuser_checked, scoreboard.bound_checked, scoreboard.delivered_frames);
     foreach (monitor[p]) monitor[p].report();
     scoreboard.write_ended();
+    $display("copy checks of frames %0d", scoreboard.copies_checked);
     if (scoreboard.stream_checked > 0)
       $display("streams checked %0d", scoreboard.stream_checked);
     if (scoreboard.bound_unknown > 0)

@@ -68,6 +68,12 @@ class lub_scoreboard;
   lub_outcome copy_outcome[int];
   int multicast_flow_checked;
 
+  // copies seen at egress by frame and port, counted apart from the model's record of them, and
+  // copies that a later frame showed were refused, by frame and queue
+  int copies_seen[longint];
+  bit copies_refused[longint];
+  int copies_checked;
+
   // egress history per port
   lub_egress_record history[NumPorts][$];
   longint pause_cycle[NumPorts][$];
@@ -337,6 +343,8 @@ class lub_scoreboard;
     last_queue_arrival.delete();
     last_flow_arrival.delete();
     copy_outcome.delete();
+    copies_seen.delete();
+    copies_refused.delete();
     foreach (history[p]) history[p].delete();
     foreach (egress_busy[p, s]) egress_busy[p][s] = 1'b0;
     recent_ends.delete();
@@ -526,6 +534,11 @@ class lub_scoreboard;
       return;
     end
     id = {data[8], data[9], data[10], data[11]};
+    copies_seen[longint'(id) * NumPorts + port]++;
+    if (copies_seen[longint'(id) * NumPorts + port] > 1) begin
+      fail($sformatf("port %0d sent frame %0d %0d times, and a port sends one copy of a frame",
+                     port, id, copies_seen[longint'(id) * NumPorts + port]));
+    end
     if (!model.frames.exists(id)) begin
       // a frame still in the commit window is classified now
       foreach (pending[i]) begin
@@ -793,6 +806,7 @@ class lub_scoreboard;
       if (passed.copy_maybe.exists(queue)) begin
         model.release_copy(passed, queue);
         passed.copy_maybe.delete(queue);
+        copies_refused[longint'(passed.id) * NumQueues + queue] = 1'b1;
         continue;
       end
       if (passed.outcomes.size() == 1 && passed.verdict == VERDICT_MAYBE &&
@@ -1094,6 +1108,7 @@ class lub_scoreboard;
         end
         continue;
       end
+      if (!quiet) check_copies(id, result, outcome);
       if (result.delivered_copies + result.flushed.size() < result.copies_left &&
           result.verdict == VERDICT_ADMIT && !quiet) begin
         fail($sformatf(
@@ -1147,6 +1162,47 @@ class lub_scoreboard;
         queues[outcome.charge_queue].enq_bytes += result.length;
     end
     if (!quiet) report_band();
+  endfunction
+
+  // copies of a frame that left: each member queue of its epoch sent its copy once or had it
+  // flushed, and no other queue sent one
+  function void check_copies(int id, lub_model_frame result, lub_outcome outcome);
+    int ports_seen;
+    copies_checked++;
+    ports_seen = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (copies_seen.exists(longint'(id) * NumPorts + p)) ports_seen++;
+    end
+    if (ports_seen != result.sent_queues.num()) begin
+      fail($sformatf("frame %0d was seen at egress on %0d ports and counted in %0d queues", id,
+                     ports_seen, result.sent_queues.num()));
+    end
+    foreach (result.sent_queues[queue]) begin
+      if (!(queue inside {outcome.queues})) begin
+        fail($sformatf("queue %0d sent frame %0d, whose copies under epoch %0d are in queues %p",
+                       queue, id, outcome.epoch, outcome.queues));
+      end
+      if (copies_refused.exists(longint'(id) * NumQueues + queue)) begin
+        fail($sformatf("queue %0d sent frame %0d after a later frame of port %0d had left it",
+                       queue, id, result.port));
+      end
+      if (result.flushed.exists(queue)) begin
+        fail($sformatf("queue %0d both sent and flushed its copy of frame %0d", queue, id));
+      end
+    end
+
+    // a frame of the commit window whose copies were all flushed shows no epoch
+    if (result.taken == null && result.outcomes.size() > 1) return;
+    foreach (outcome.queues[i]) begin
+      int queue;
+      queue = outcome.queues[i];
+      if (!result.sent_queues.exists(queue) && !result.flushed.exists(queue) &&
+          !result.copy_maybe.exists(queue) &&
+          !copies_refused.exists(longint'(id) * NumQueues + queue)) begin
+        fail($sformatf("queue %0d neither sent nor flushed its copy of frame %0d (%0d of %0d sent)",
+                       queue, id, result.delivered_copies, result.copies_left));
+      end
+    end
   endfunction
 
   // lossy frames by admission verdict, and how many of each were sent
