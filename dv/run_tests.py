@@ -11,7 +11,8 @@
 # Tests named in the known-issues table of doc/verification.rst (column Test)
 # may fail without failing the run. --plusargs adds plusargs to the selected
 # tests, in place of their own of the same name, and --timeout replaces their
-# time limit.
+# time limit. --mixes runs each selected test once per frame mix of a list
+# such as 1-40 or 2,7, with +MIX=N, under the name NAME_mixN.
 
 import argparse
 import os
@@ -217,6 +218,25 @@ def run_test(test, templates, out_dir, extra_plusargs=(), timeout_override=None)
     return "PASS", "", seconds
 
 
+def mix_list(text):
+    mixes = []
+    for part in text.split(","):
+        first, _, last = part.strip().partition("-")
+        if not first.isdigit() or (last and not last.isdigit()):
+            raise argparse.ArgumentTypeError(f"bad frame mix list {text!r}")
+        mixes += range(int(first), int(last or first) + 1)
+    return sorted(set(mixes))
+
+
+def with_mixes(tests, mixes):
+    variants = []
+    for test in tests:
+        for mix in mixes:
+            args = merge_plusargs(shlex.split(test.get("args", "")), [f"+MIX={mix}"])
+            variants.append(dict(test, name=f"{test['name']}_mix{mix}", args=shlex.join(args)))
+    return variants
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the registered tests.")
     parser.add_argument("--filter", default="", help="run only tests whose name matches this regular expression")
@@ -224,6 +244,8 @@ def main():
     parser.add_argument("-j", type=int, default=len(os.sched_getaffinity(0)), help="tests run in parallel")
     parser.add_argument("--plusargs", default="", help="plusargs added to every selected test")
     parser.add_argument("--timeout", type=int, default=None, help="time limit of each run in seconds")
+    parser.add_argument("--mixes", type=mix_list, default=None,
+                        help="run each selected test once per frame mix, such as 1-40 or 2,7")
     options = parser.parse_args()
     extra_plusargs = shlex.split(options.plusargs)
     if any(not word.startswith("+") for word in extra_plusargs):
@@ -244,6 +266,8 @@ def main():
             return 1
     errors = []
     tests = [test for test in read_tests(errors) if re.search(options.filter, test["name"])]
+    if options.mixes is not None:
+        tests = with_mixes(tests, options.mixes)
     known = known_failures()
     out_dir.mkdir(parents=True, exist_ok=True)
 

@@ -16,6 +16,7 @@ class lub_env;
   bit hist_en;
   bit preempt_en;
   string test_name;
+  int mix;
 
   // the preemption counters are read by the tests that use the preemptable streams
   bit check_txp;
@@ -44,15 +45,23 @@ class lub_env;
   endfunction
 
   function void build();
+    lub_stream_sink spare;
     model = new(mcast_en, shaper_en, hist_en, preempt_en);
     coverage = new();
     scoreboard = new(model, coverage);
     pause = new(scoreboard);
     apb = new(apb_vif);
+    if (!$value$plusargs("MIX=%d", mix)) mix = 0;
+    if (mix < 0) $fatal(1, "MIX=%0d: the frame mix is a number from 0", mix);
     foreach (port_vif[p]) begin
       driver[p] = new(port_vif[p], p, scoreboard);
       monitor[p] = new(port_vif[p], p, scoreboard);
       pause.vif[p] = port_vif[p];
+
+      // Unused objects made here draw on the random state of the test, so that MIX gives another
+      // frame mix under the same seed. MIX=2 draws what the stream sinks drew before they kept
+      // the caller's state.
+      repeat (mix) spare = new(p, STREAM_EXPRESS, scoreboard);
     end
   endfunction
 

@@ -332,6 +332,7 @@ module tb #(
     if (test == null) $fatal(1, "unknown test %s", name);
     $display("running %s, multicast %0d shaper %0d histogram %0d preemption %0d", name, MCAST_EN,
              SHAPER_EN, HIST_EN, PREEMPT_EN);
+    if (env.mix > 0) $display("frame mix %0d", env.mix);
     test.run();
   end
 endmodule
