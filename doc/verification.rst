@@ -96,6 +96,7 @@ The interface specification leaves some outcomes open, and the model then accept
 * A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy, or when the copy may have been refused.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
 * A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves, until a later frame of its ingress port leaves its queue before it, which shows it refused, or, after a drain, until it is settled as refused. The copy tests check exact counts that their own stimulus gives.
+* A frame that has sent one copy was admitted, so a drain waits for its other copies that were not possibly refused, whatever the model expected of its admission. A drain also waits for a copy that may have been refused and for a frame that admission may have dropped and that has sent no copy, until every port they may leave has taken no beat for 1,024 cycles, because a port idles for a cycle or two between frames.
 * The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A release reaches admission two cycles after the read and a drop may be decided against the occupancy of any of the last few cycles, so a frame is expected to be admitted only if it also fits with every frame whose last copy left from 16 cycles before its first beat on counted again, and with every earlier frame whose outcome is not yet known charged, also one that did not fit in the model.
 * A frame is expected to be dropped by admission only if it does not fit even with every cell that the design may already have freed or never taken given back to every budget: the frame on the wire of each egress port and a whole frame for each port on which one may have started behind it, the frames whose outcome is not yet known, the last two cells of each frame that ended within 24 cycles, and 16 cells more. Either outcome is accepted for the frames between the two bounds, and their number is printed as ``METRIC uncertain_frames``. A frame that never leaves is counted as dropped by admission.
 * The model learns the outcome of such a frame. It was kept when it leaves, and it was dropped when a later frame of its ingress port leaves the queue before it. The charges of a dropped frame are returned at once, and a kept frame that the model had not charged is charged until its last copy leaves.

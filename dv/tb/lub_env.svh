@@ -1,4 +1,7 @@
 class lub_env;
+  // cycles without a beat after which a port is taken to have sent all it holds
+  localparam int DrainQuiet = 1024;
+
   virtual lub_port_if port_vif[NumPorts];
   virtual lub_apb_if apb_vif;
   virtual lub_ctrl_if ctrl_vif;
@@ -626,13 +629,17 @@ class lub_env;
       bit busy;
       busy = 1'b0;
       foreach (driver[p]) if (!driver[p].idle() || !monitor[p].idle()) busy = 1'b1;
-      if (!busy && scoreboard.outstanding() == 0) break;
+
+      // Wait for the copies that the model takes as possibly refused, and the frames possibly
+      // dropped, while their port still sends. A port idles for a cycle or two between frames,
+      // and a drain that ended in such a gap read the counters with copies still queued.
+      if (!busy && scoreboard.outstanding() == 0 && scoreboard.may_still_leave(DrainQuiet) == 0)
+        break;
       cycles(16);
     end
     if (cycle_count - start >= limit) begin
-      fail($sformatf(
-           "drain: %0d frames still outstanding after %0d cycles", scoreboard.outstanding(), limit
-           ));
+      fail($sformatf("drain: %0d frames outstanding and %0d copies that may leave after %0d cycles",
+                     scoreboard.outstanding(), scoreboard.may_still_leave(DrainQuiet), limit));
       scoreboard.report_outstanding();
     end
     cycles(200);

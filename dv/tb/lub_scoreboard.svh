@@ -53,9 +53,11 @@ class lub_scoreboard;
   bit window_open;
   longint window_start;
 
-  // egress streams between a first beat and a last, and ingress frames that ended lately
+  // egress streams between a first beat and a last, the last beat of each port, and ingress
+  // frames that ended lately
   bit egress_busy[NumPorts][NumStreams];
   int egress_id[NumPorts][NumStreams];
+  longint last_egress[NumPorts];
   int recent_ends[$];
 
   // order checks
@@ -141,6 +143,7 @@ class lub_scoreboard;
       pause_cycle[p].push_back(0);
       pause_value[p].push_back(8'h00);
     end
+    foreach (last_egress[p]) last_egress[p] = -(longint'(1) << 40);
     clear_statistics();
   endfunction
 
@@ -528,6 +531,7 @@ class lub_scoreboard;
     bit bound_applies;
 
     egress_busy[port][stream] = 1'b0;
+    last_egress[port] = end_cycle;
     if (data.size() < 12) begin
       fail($sformatf("port %0d sent a frame of %0d bytes, too short to identify", port, data.size()
            ));
@@ -946,6 +950,11 @@ class lub_scoreboard;
     foreach (finished[i]) done(finished[i]);
   endfunction
 
+  // a frame with a copy out was admitted, so its copies not possibly refused must follow
+  function bit surely_kept(lub_model_frame result);
+    return result.verdict == VERDICT_ADMIT || result.delivered_copies > 0;
+  endfunction
+
   // frames still expected somewhere
   function int outstanding();
     int count;
@@ -953,9 +962,38 @@ class lub_scoreboard;
     foreach (open_frames[id]) begin
       lub_model_frame result;
       result = model.frames[id];
-      if (result.reset_era == model.reset_era && result.verdict == VERDICT_ADMIT &&
+      if (result.reset_era == model.reset_era && surely_kept(result) &&
           result.delivered_copies + result.flushed.size() < result.copies_left) begin
         count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // copies that the model does not count on and that may still leave a port which has sent within
+  // the last quiet cycles: those of a frame that admission may have dropped and that has no copy
+  // out yet, and those that their copy budget may have refused
+  function int may_still_leave(int quiet);
+    int count;
+    count = 0;
+    foreach (open_frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.reset_era != model.reset_era) continue;
+      foreach (result.outcomes[i]) begin
+        if (result.outcomes[i].drop != DROP_NONE) continue;
+        if (copy_outcome.exists(id) && copy_outcome[id] != result.outcomes[i]) continue;
+        foreach (result.outcomes[i].queues[j]) begin
+          int queue;
+          int port;
+          queue = result.outcomes[i].queues[j];
+          port  = queue / NumPrios;
+          if (result.sent_queues.exists(queue) || result.flushed.exists(queue)) continue;
+          if (surely_kept(result) && !result.copy_maybe.exists(queue)) continue;
+          if (egress_busy[port][STREAM_EXPRESS] || egress_busy[port][STREAM_PREEMPT] ||
+              cycle_count - last_egress[port] < quiet)
+            count++;
+        end
       end
     end
     return count;
@@ -1014,7 +1052,7 @@ class lub_scoreboard;
     foreach (open_frames[id]) begin
       lub_model_frame result;
       result = model.frames[id];
-      if (result.reset_era != model.reset_era || result.verdict != VERDICT_ADMIT) continue;
+      if (result.reset_era != model.reset_era || !surely_kept(result)) continue;
       if (result.delivered_copies + result.flushed.size() >= result.copies_left) continue;
       if (shown++ >= limit) break;
       $display("outstanding: frame %0d of port %0d, %0d bytes, in at %0d, queue %0d of epoch %0d, %0d of %0d copies sent",
