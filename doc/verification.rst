@@ -76,6 +76,7 @@ Checks
 ------
 
 * Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port. Every copy of a multicast frame comes from the classification of its first copy, and the frame must send as many copies as that classification gives.
+* At the counter check every frame that has left is taken copy by copy. Each member queue of its epoch has sent its copy once or had it flushed, unless the copy may have been refused or a later frame of its ingress port has left that queue first, no other queue has sent a copy, and no copy is both sent and flushed. The copies that each port sends are counted apart from the model's record of them, and the two must agree.
 * Frames of one ingress port leave each queue in their arrival order, and frames of one flow leave each port in their arrival order. A frame the model expects to be admitted and that another frame of its queue overtakes is reported as lost.
 * The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat, on either stream.
 * A queue is selected only while its stream is the configured one (PREEMPT, STRICT and PREEMPT_EN), so a frame leaves on a stream that its queue (either queue, for a frame of a commit window) was configured for at some cycle from 16 cycles before its arrival to its first beat. A frame never starts on one stream while a frame of its queue is open on the other.
@@ -560,6 +561,8 @@ Running
 -------
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
+
+The plusarg ``+MIX=N`` gives a test another frame mix under its registered seed. The environment makes N unused objects per port while it is built, which draws on the random state of the test before any traffic, so every later random frame changes. MIX=0, the default, draws nothing. ``--mixes 1-40`` (or a list such as ``2,7``) runs each selected test once per mix under the name NAME_mixN, and a mix that is to stay in the regression is registered under that name with ``+MIX=N`` among its plusargs.
 
 A clean-clone run of ``.ci/run`` with an empty home folder on revision 1b4d8e9, release 1.1, ended with 262 passed and 0 failed in 25 minutes on eight processors: make lint and make elab on both builds, make test (156 tests, 974 s), make formal (55 proofs, 976 s) and make coverage (99.6 % of the RTL's lines, 98.4 % of its branches and 147 of 147 cover points, 1,382 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 121 s). The time on two processors was not measured. A clean-clone run of ``.ci/run`` with an empty home folder on revision 98e54da, which adds adm_drop_pulses and the induction proofs of the mutants, ended with 212 passed and 0 failed in 30 minutes on eight processors: make test (120 tests, 1,091 s), make formal (53 proofs, 1,027 s) and make coverage (99.5 % of the RTL's lines, 98.5 % of its branches and 126 of 126 cover points, 1,487 s) side by side, then make mutants (31 killed, 2 proved equivalent and 1 waived, 105 s). A clean-clone run of ``.ci/run`` with an empty home folder on revision 2f7d55e, whose design, tests and proofs are those of the release, ended with 211 passed and 0 failed in 28 minutes on eight processors, six of them for its first 21 minutes while an equivalence job held the other two. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (850 s), all 53 proofs of make formal (1,377 s) and make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,479 s), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 228 s). An earlier clean-clone run of revision 63bba68, with the same design, tests and proofs, was held to two processors while layouts, synthesis and equivalence runs used the other six. It passed everything but mutant m032, whose equivalence check the kernel stopped at 14.2 GB (see Known issues), and took 80 minutes, with make coverage 4,581 s, make formal 2,405 s and make test 1,465 s side by side and make mutants 242 s after them. On the simulator recfg_random and recfg_epoch_wrap take about two minutes each, drr_long about one, and every other test under 35 s (make test, revision 63bba68). make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, and the unit tests not in its skip list.
 
