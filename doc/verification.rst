@@ -187,8 +187,8 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - histogram_clear
      - Traffic at bin widths 4, 0 and 100, and paused frames that exceed 1,500 cycles.
      - Bins against the egress residence times, after a clear of one bin and of one class.
-   * - mcast_flood
-     - Both DU ports at line rate into six groups that cover every RU port, with copy budgets that refuse a copy only at 1,024 copies.
+   * - mcast_flood, mcast_flood_mix2
+     - Both DU ports at line rate into six groups that cover every RU port, with copy budgets that refuse a copy only at 1,024 copies. mcast_flood_mix2 runs it under frame mix 2, where RU port 0 still sends copies of frames whose admission the model leaves open after every frame it expects has left.
      - Every copy delivered once and in order, counters, an empty buffer afterwards.
    * - mcast_lossless_paused_member
      - A lossless group of RU ports 0 to 2 from DU port 8 under background load, with priority 6 of port 1 paused until its copy headroom fills, while the DU partner honours XOFF, then released.
@@ -636,9 +636,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - Test
      - Issue
      - Reason
-   * - \-
-     - mcast_flood at its seed gave, with another random frame mix (the testbench had drawn two more objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
-     - Not traced, so it is not known whether the design or the model counts two copies wrongly. No test reproduces it now, because the testbench keeps its random state through the making of the stream sinks.
    * - \-
      - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows one feature at a time.
