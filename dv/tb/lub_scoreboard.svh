@@ -903,16 +903,23 @@ class lub_scoreboard;
     return offered == 0 ? 0.0 : real'(sent) / real'(offered);
   endfunction
 
-  // a queue named by every outcome that the frame may have taken
+  // a queue named by every outcome that the frame may have taken, an epoch under which it is
+  // dropped at classification naming none
   function bit named_by_every_outcome(lub_model_frame result, int queue);
     foreach (result.outcomes[i]) begin
       bit named;
-      if (result.outcomes[i].drop != DROP_NONE) continue;
+      if (result.outcomes[i].drop != DROP_NONE) return 1'b0;
       named = 1'b0;
       foreach (result.outcomes[i].queues[j]) if (result.outcomes[i].queues[j] == queue) named = 1'b1;
       if (!named) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // a frame with no copy out whose admission the model leaves open, or that may have taken an
+  // epoch under which it is dropped at classification, may not have been enqueued at all
+  function bit may_be_dropped(lub_model_frame result);
+    return result.verdict != VERDICT_ADMIT && result.delivered_copies == 0;
   endfunction
 
   // frames of a queue flushed by a drain or a disabled queue
@@ -931,9 +938,10 @@ class lub_scoreboard;
             result.flushed[queue] = 1'b1;
             model.release_copy(result, queue);
 
-            // the copy may never have been made, since its budget may have refused it or the
-            // frame may have taken an epoch without it
-            if (result.copy_maybe.exists(queue) || !named_by_every_outcome(result, queue))
+            // the copy may never have been made, since its budget may have refused it, the
+            // frame may have taken an epoch without it, or admission may have dropped the frame
+            if (result.copy_maybe.exists(queue) || !named_by_every_outcome(result, queue) ||
+                may_be_dropped(result))
               flushed_maybe[longint'(id) * NumQueues + queue] = 1'b1;
             if (result.copy_maybe.exists(queue)) begin
               result.copy_maybe.delete(queue);
@@ -1147,6 +1155,21 @@ class lub_scoreboard;
         continue;
       end
       if (!quiet) check_copies(id, result, outcome);
+
+      // a frame that was only flushed counts as a drop either way when it may have been dropped
+      // instead, at admission or at classification under the other epoch of a commit window
+      if (may_be_dropped(result)) begin
+        ports[result.port].rx_drops_extra++;
+        if (outcome.entry.kind == KIND_UNICAST) queues[outcome.charge_queue].drop_frames_extra++;
+        else queues[outcome.charge_queue].either_bytes += result.length;
+        foreach (result.outcomes[i]) begin
+          entry_t entry;
+          entry = result.outcomes[i].entry;
+          if (result.outcomes[i].drop != DROP_NONE && entry.kind == KIND_UNICAST &&
+              entry.dest < NumQueues)
+            queues[entry.dest].drop_frames_extra++;
+        end
+      end
       if (result.delivered_copies + result.flushed.size() < result.copies_left &&
           result.verdict == VERDICT_ADMIT && !quiet) begin
         fail($sformatf(
