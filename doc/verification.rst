@@ -94,7 +94,7 @@ Where the order is free
 
 The interface specification leaves some outcomes open, and the model then accepts any of them.
 
-* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy or drops it at classification, when the copy may have been refused, or when the frame has sent no copy and admission may have dropped it. Such a frame with no copy sent also counts in RX_DROPS either way, and in DROP_FRAMES of a unicast queue that it names.
+* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. When both epochs place a copy on the port of its first copy, that choice can be wrong, so a later copy on a port that only the other epoch names moves the frame to the other epoch, and so does the counter check when the frame has sent every copy of the other epoch and not of its own. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy or drops it at classification, when the copy may have been refused, or when the frame has sent no copy and admission may have dropped it. Such a frame with no copy sent also counts in RX_DROPS either way, and in DROP_FRAMES of a unicast queue that it names.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
 * A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves, until a later frame of its ingress port leaves its queue before it, which shows it refused, or, after a drain, until it is settled as refused. The copy tests check exact counts that their own stimulus gives.
 * A frame that has sent one copy was admitted, so a drain waits for its other copies that were not possibly refused, whatever the model expected of its admission. A drain also waits for a copy that may have been refused and for a frame that admission may have dropped and that has sent no copy, until every port they may leave has taken no beat for 1,024 cycles, because a port idles for a cycle or two between frames.

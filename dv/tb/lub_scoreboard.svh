@@ -624,6 +624,21 @@ class lub_scoreboard;
         end
       end
     end
+    // The first copy fixes the epoch of a frame of the commit window, and when both epochs place
+    // a copy on its port the choice may be wrong. A later copy on a port that only the other epoch
+    // names then moves the frame to that epoch, if every copy seen fits it.
+    if (outcome == null && copy_outcome.exists(id)) begin
+      foreach (result.outcomes[i]) begin
+        if (result.outcomes[i].drop == DROP_NONE && result.outcomes[i] != copy_outcome[id] &&
+            fits(id, result.outcomes[i])) begin
+          repin(id, result, result.outcomes[i]);
+          outcome = result.outcomes[i];
+          queue = queue_on(outcome, port);
+          bound_applies = 1'b0;
+          break;
+        end
+      end
+    end
     if (outcome == null) begin
       fail($sformatf("port %0d sent %s, which goes to no queue of that port", port, frame.describe()
            ));
@@ -784,6 +799,61 @@ class lub_scoreboard;
     coverage.sample_egress(port, queue, outcome.lossless, outcome.entry.kind == KIND_MULTICAST);
     coverage.sample_stream(port, stream);
     if (result.delivered_copies + result.flushed.size() >= result.copies_left) done(result);
+  endfunction
+
+  // the queue of an outcome on a port, or -1
+  function int queue_on(lub_outcome outcome, int port);
+    foreach (outcome.queues[i]) if (outcome.queues[i] / NumPrios == port) return outcome.queues[i];
+    return -1;
+  endfunction
+
+  // every port that sent a copy of the frame has a queue under the outcome
+  function bit fits(int id, lub_outcome outcome);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (copies_seen.exists(longint'(id) * NumPorts + p) && queue_on(outcome, p) < 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // every queue of the outcome has sent its copy, had it flushed, or may have refused it
+  function bit complete_under(int id, lub_model_frame result, lub_outcome outcome);
+    foreach (outcome.queues[i]) begin
+      int queue;
+      queue = outcome.queues[i];
+      if (!copies_seen.exists(longint'(id) * NumPorts + queue / NumPrios) &&
+          !result.flushed.exists(queue) && !result.copy_maybe.exists(queue))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // another epoch that the copies seen fit, and under which the frame has sent every copy, or null
+  function lub_outcome complete_elsewhere(int id, lub_model_frame result);
+    if (!copy_outcome.exists(id)) return null;
+    foreach (result.outcomes[i]) begin
+      if (result.outcomes[i].drop == DROP_NONE && result.outcomes[i] != copy_outcome[id] &&
+          fits(id, result.outcomes[i]) && complete_under(id, result, result.outcomes[i]))
+        return result.outcomes[i];
+    end
+    return null;
+  endfunction
+
+  // the copies already sent move to the queues of the other epoch on their ports
+  function void repin(int id, lub_model_frame result, lub_outcome outcome);
+    bit moved[int];
+    stream_e streams[int];
+    foreach (result.sent_queues[queue]) begin
+      int other;
+      other = queue_on(outcome, queue / NumPrios);
+      moved[other] = 1'b1;
+      streams[other] = STREAM_EXPRESS;
+      if (result.sent_stream.exists(queue)) streams[other] = result.sent_stream[queue];
+    end
+    result.sent_queues = moved;
+    result.sent_stream = streams;
+    copy_outcome[id] = outcome;
+    result.taken = outcome;
+    result.copies_left = copies_expected(result, outcome);
   endfunction
 
   function int copies_expected(lub_model_frame result, lub_outcome outcome);
@@ -971,7 +1041,8 @@ class lub_scoreboard;
       lub_model_frame result;
       result = model.frames[id];
       if (result.reset_era == model.reset_era && surely_kept(result) &&
-          result.delivered_copies + result.flushed.size() < result.copies_left) begin
+          result.delivered_copies + result.flushed.size() < result.copies_left &&
+          complete_elsewhere(id, result) == null) begin
         count++;
       end
     end
@@ -997,7 +1068,9 @@ class lub_scoreboard;
           queue = result.outcomes[i].queues[j];
           port  = queue / NumPrios;
           if (result.sent_queues.exists(queue) || result.flushed.exists(queue)) continue;
-          if (surely_kept(result) && !result.copy_maybe.exists(queue)) continue;
+          if (surely_kept(result) && !result.copy_maybe.exists(queue) &&
+              complete_elsewhere(id, result) == null)
+            continue;
           if (egress_busy[port][STREAM_EXPRESS] || egress_busy[port][STREAM_PREEMPT] ||
               cycle_count - last_egress[port] < quiet)
             count++;
@@ -1153,6 +1226,11 @@ class lub_scoreboard;
           if (outcome.lossless) lossless_drops++;
         end
         continue;
+      end
+      if (!quiet && !complete_under(id, result, outcome) && complete_elsewhere(id, result) != null)
+      begin
+        outcome = complete_elsewhere(id, result);
+        repin(id, result, outcome);
       end
       if (!quiet) check_copies(id, result, outcome);
 
