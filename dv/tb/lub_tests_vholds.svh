@@ -53,7 +53,15 @@ class lub_test_vholds extends lub_test_more;
     end
   endtask
 
+  // A port sends the frames that a hold appended at its line rate, and the model takes the hold
+  // as ended only some time after the design does, so the count waits while the port still sends.
   task check_sent(int port, int group[int], string what);
+    longint beats;
+    while (count_seen(port, group) != group.num()) begin
+      beats = env.monitor[port].beats_seen;
+      env.cycles(500);
+      if (env.monitor[port].beats_seen == beats) break;
+    end
     if (count_seen(port, group) != group.num()) begin
       fail($sformatf(
            "port %0d sent %0d of the %0d %s", port, count_seen(port, group), group.num(), what));
