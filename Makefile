@@ -14,7 +14,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl
 SLANG_LINT := slang --quiet -Werror --top $(TOP)
 TEST_ARGS ?=
 
-.PHONY: ci ci-checks lint elab test drr-long recfg-long formal coverage mutants model synth gls pnr equiv tools-check tools-versions sim-templates clean
+.PHONY: ci ci-checks lint elab test drr-long recfg-long mixes formal coverage mutants model synth gls pnr equiv tools-check tools-versions sim-templates clean
 
 # the checks of ci run side by side on CI_JOBS slots, the longest first, and the runners take
 # their further slots from the jobserver of this make, so that the checks share one count.
@@ -65,6 +65,19 @@ RECFG_TIMEOUT ?= 1800
 recfg-long:
 	python3 dv/run_tests.py -j 1 --filter '^recfg_random$$' \
 	  --plusargs '+RECFG_OPS=$(RECFG_OPS) +RECFG_PREEMPT=$(RECFG_PREEMPT)' --timeout $(RECFG_TIMEOUT)
+
+# the tests that send multicast frames over other frame mixes of their registered seeds, outside CI
+MIXES ?= 1-40
+MIX_JOBS ?= 3
+MIX_TESTS ?= mcast_flood mcast_drain_depth mcast_remap_to_group mcast_remap_to_unicast \
+  mcast_remap_overlap mcast_remap_removed_fallback mcast_residence_8 mcast_drain_loaded \
+  mcast_lossless_paused_member mcast_lossy_slow_member mcast_buffer_exhaust mcast_drain_applied \
+  mcast_drain_return mcast_residence_uplink remap_unicast_group remap_removal_group \
+  review_mcast_drain drain_with_standing_hold drain_port all_ports hold_removal_split cov_classify \
+  lean_all_ports lean_cov_classify
+mixes:
+	@$(TIMED) python3 dv/run_tests.py -j $(MIX_JOBS) --mixes $(MIXES) \
+	  --filter '^($(subst $(space),|,$(strip $(MIX_TESTS))))$$'
 
 mutants:
 	@$(TIMED) dv/mutants/run.sh
