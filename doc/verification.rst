@@ -76,6 +76,7 @@ Checks
 ------
 
 * Every egress frame is a frame that was sent, with the same bytes, on a port its classification allows, and not twice on one port. Every copy of a multicast frame comes from the classification of its first copy, and the frame must send as many copies as that classification gives.
+* At the counter check every frame that has left is taken copy by copy. Each member queue of its epoch has sent its copy once or had it flushed, unless the copy may have been refused or a later frame of its ingress port has left that queue first, no other queue has sent a copy, and no copy is both sent and flushed. The copies that each port sends are counted apart from the model's record of them, and the two must agree.
 * Frames of one ingress port leave each queue in their arrival order, and frames of one flow leave each port in their arrival order. A frame the model expects to be admitted and that another frame of its queue overtakes is reported as lost.
 * The residence time in tuser equals the cycles from the acceptance of the last ingress beat to the first presentation of the first egress beat, on either stream.
 * A queue is selected only while its stream is the configured one (PREEMPT, STRICT and PREEMPT_EN), so a frame leaves on a stream that its queue (either queue, for a frame of a commit window) was configured for at some cycle from 16 cycles before its arrival to its first beat. A frame never starts on one stream while a frame of its queue is open on the other.
@@ -93,9 +94,10 @@ Where the order is free
 
 The interface specification leaves some outcomes open, and the model then accepts any of them.
 
-* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy, or when the copy may have been refused.
+* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. When both epochs place a copy on the port of its first copy, that choice can be wrong, so a later copy on a port that only the other epoch names moves the frame to the other epoch, and so does the counter check when the frame has sent every copy of the other epoch and not of its own. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy or drops it at classification, when the copy may have been refused, or when the frame has sent no copy and admission may have dropped it. Such a frame with no copy sent also counts in RX_DROPS either way, and in DROP_FRAMES of a unicast queue that it names.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
 * A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves, until a later frame of its ingress port leaves its queue before it, which shows it refused, or, after a drain, until it is settled as refused. The copy tests check exact counts that their own stimulus gives.
+* A frame that has sent one copy was admitted, so a drain waits for its other copies that were not possibly refused, whatever the model expected of its admission. A drain also waits for a copy that may have been refused and for a frame that admission may have dropped and that has sent no copy, until every port they may leave has taken no beat for 1,024 cycles, because a port idles for a cycle or two between frames.
 * The cells of a frame are charged when its last beat has been received and returned when its last copy has left the port, so the model holds cells longer than the design. A release reaches admission two cycles after the read and a drop may be decided against the occupancy of any of the last few cycles, so a frame is expected to be admitted only if it also fits with every frame whose last copy left from 16 cycles before its first beat on counted again, and with every earlier frame whose outcome is not yet known charged, also one that did not fit in the model.
 * A frame is expected to be dropped by admission only if it does not fit even with every cell that the design may already have freed or never taken given back to every budget: the frame on the wire of each egress port and a whole frame for each port on which one may have started behind it, the frames whose outcome is not yet known, the last two cells of each frame that ended within 24 cycles, and 16 cells more. Either outcome is accepted for the frames between the two bounds, and their number is printed as ``METRIC uncertain_frames``. A frame that never leaves is counted as dropped by admission.
 * The model learns the outcome of such a frame. It was kept when it leaves, and it was dropped when a later frame of its ingress port leaves the queue before it. The charges of a dropped frame are returned at once, and a kept frame that the model had not charged is charged until its last copy leaves.
@@ -185,8 +187,8 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
    * - histogram_clear
      - Traffic at bin widths 4, 0 and 100, and paused frames that exceed 1,500 cycles.
      - Bins against the egress residence times, after a clear of one bin and of one class.
-   * - mcast_flood
-     - Both DU ports at line rate into six groups that cover every RU port, with copy budgets that refuse a copy only at 1,024 copies.
+   * - mcast_flood, mcast_flood_mix2
+     - Both DU ports at line rate into six groups that cover every RU port, with copy budgets that refuse a copy only at 1,024 copies. mcast_flood_mix2 runs it under frame mix 2, where RU port 0 still sends copies of frames whose admission the model leaves open after every frame it expects has left.
      - Every copy delivered once and in order, counters, an empty buffer afterwards.
    * - mcast_lossless_paused_member
      - A lossless group of RU ports 0 to 2 from DU port 8 under background load, with priority 6 of port 1 paused until its copy headroom fills, while the DU partner honours XOFF, then released.
@@ -560,6 +562,8 @@ Running
 
 ``make test`` runs every registered test. ``python3 dv/run_tests.py --filter NAME`` runs the tests whose names match, and ``--sim verilator`` builds and runs them on Verilator instead of the simulator. A test can also be run alone with the simulator's own command on ``dv/tb/tb.f`` (or ``dv/tb/tb_lean.f``), top ``tb``, the plusarg ``+TEST=NAME`` and the random initial state on module ``lub_top``.
 
+The plusarg ``+MIX=N`` gives a test another frame mix under its registered seed. The environment makes N unused objects per port while it is built, which draws on the random state of the test before any traffic, so every later random frame changes. MIX=0, the default, draws nothing. ``--mixes 1-40`` (or a list such as ``2,7``) runs each selected test once per mix under the name NAME_mixN, and a mix that is to stay in the regression is registered under that name with ``+MIX=N`` among its plusargs.
+
 A clean-clone run of ``.ci/run`` with an empty home folder on revision 1b4d8e9, release 1.1, ended with 262 passed and 0 failed in 25 minutes on eight processors: make lint and make elab on both builds, make test (156 tests, 974 s), make formal (55 proofs, 976 s) and make coverage (99.6 % of the RTL's lines, 98.4 % of its branches and 147 of 147 cover points, 1,382 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 121 s). The time on two processors was not measured. A clean-clone run of ``.ci/run`` with an empty home folder on revision 98e54da, which adds adm_drop_pulses and the induction proofs of the mutants, ended with 212 passed and 0 failed in 30 minutes on eight processors: make test (120 tests, 1,091 s), make formal (53 proofs, 1,027 s) and make coverage (99.5 % of the RTL's lines, 98.5 % of its branches and 126 of 126 cover points, 1,487 s) side by side, then make mutants (31 killed, 2 proved equivalent and 1 waived, 105 s). A clean-clone run of ``.ci/run`` with an empty home folder on revision 2f7d55e, whose design, tests and proofs are those of the release, ended with 211 passed and 0 failed in 28 minutes on eight processors, six of them for its first 21 minutes while an equivalence job held the other two. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (850 s), all 53 proofs of make formal (1,377 s) and make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,479 s), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 228 s). An earlier clean-clone run of revision 63bba68, with the same design, tests and proofs, was held to two processors while layouts, synthesis and equivalence runs used the other six. It passed everything but mutant m032, whose equivalence check the kernel stopped at 14.2 GB (see Known issues), and took 80 minutes, with make coverage 4,581 s, make formal 2,405 s and make test 1,465 s side by side and make mutants 242 s after them. On the simulator recfg_random and recfg_epoch_wrap take about two minutes each, drr_long about one, and every other test under 35 s (make test, revision 63bba68). make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, and the unit tests not in its skip list.
 
 In the run of revision 2f7d55e the tests below gave frames of either admission outcome, drr_long because its ports are oversubscribed, (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
@@ -632,9 +636,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - Test
      - Issue
      - Reason
-   * - \-
-     - mcast_flood at its seed gave, with another random frame mix (the testbench had drawn two more objects per port before the traffic), 508 in TX_FRAMES of RU port 0 against 506 from the model, and 246 against 244 in ENQ_FRAMES and DEQ_FRAMES of queue 0. The test passes with its registered frame mix.
-     - Not traced, so it is not known whether the design or the model counts two copies wrongly. No test reproduces it now, because the testbench keeps its random state through the making of the stream sinks.
    * - \-
      - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows one feature at a time.

@@ -1,4 +1,7 @@
 class lub_env;
+  // cycles without a beat after which a port is taken to have sent all it holds
+  localparam int DrainQuiet = 1024;
+
   virtual lub_port_if port_vif[NumPorts];
   virtual lub_apb_if apb_vif;
   virtual lub_ctrl_if ctrl_vif;
@@ -16,6 +19,7 @@ class lub_env;
   bit hist_en;
   bit preempt_en;
   string test_name;
+  int mix;
 
   // the preemption counters are read by the tests that use the preemptable streams
   bit check_txp;
@@ -44,15 +48,23 @@ class lub_env;
   endfunction
 
   function void build();
+    lub_stream_sink spare;
     model = new(mcast_en, shaper_en, hist_en, preempt_en);
     coverage = new();
     scoreboard = new(model, coverage);
     pause = new(scoreboard);
     apb = new(apb_vif);
+    if (!$value$plusargs("MIX=%d", mix)) mix = 0;
+    if (mix < 0) $fatal(1, "MIX=%0d: the frame mix is a number from 0", mix);
     foreach (port_vif[p]) begin
       driver[p] = new(port_vif[p], p, scoreboard);
       monitor[p] = new(port_vif[p], p, scoreboard);
       pause.vif[p] = port_vif[p];
+
+      // Unused objects made here draw on the random state of the test, so that MIX gives another
+      // frame mix under the same seed. MIX=2 draws what the stream sinks drew before they kept
+      // the caller's state.
+      repeat (mix) spare = new(p, STREAM_EXPRESS, scoreboard);
     end
   endfunction
 
@@ -617,13 +629,17 @@ class lub_env;
       bit busy;
       busy = 1'b0;
       foreach (driver[p]) if (!driver[p].idle() || !monitor[p].idle()) busy = 1'b1;
-      if (!busy && scoreboard.outstanding() == 0) break;
+
+      // Wait for the copies that the model takes as possibly refused, and the frames possibly
+      // dropped, while their port still sends. A port idles for a cycle or two between frames,
+      // and a drain that ended in such a gap read the counters with copies still queued.
+      if (!busy && scoreboard.outstanding() == 0 && scoreboard.may_still_leave(DrainQuiet) == 0)
+        break;
       cycles(16);
     end
     if (cycle_count - start >= limit) begin
-      fail($sformatf(
-           "drain: %0d frames still outstanding after %0d cycles", scoreboard.outstanding(), limit
-           ));
+      fail($sformatf("drain: %0d frames outstanding and %0d copies that may leave after %0d cycles",
+                     scoreboard.outstanding(), scoreboard.may_still_leave(DrainQuiet), limit));
       scoreboard.report_outstanding();
     end
     cycles(200);
@@ -749,6 +765,7 @@ class lub_env;
              scoreboard.tuser_checked, scoreboard.bound_checked, scoreboard.delivered_frames);
     foreach (monitor[p]) monitor[p].report();
     scoreboard.write_ended();
+    $display("copy checks of frames %0d", scoreboard.copies_checked);
     if (scoreboard.stream_checked > 0)
       $display("streams checked %0d", scoreboard.stream_checked);
     if (scoreboard.bound_unknown > 0)

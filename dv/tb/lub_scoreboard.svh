@@ -53,9 +53,11 @@ class lub_scoreboard;
   bit window_open;
   longint window_start;
 
-  // egress streams between a first beat and a last, and ingress frames that ended lately
+  // egress streams between a first beat and a last, the last beat of each port, and ingress
+  // frames that ended lately
   bit egress_busy[NumPorts][NumStreams];
   int egress_id[NumPorts][NumStreams];
+  longint last_egress[NumPorts];
   int recent_ends[$];
 
   // order checks
@@ -67,6 +69,12 @@ class lub_scoreboard;
   // every copy of a frame leaves under the epoch of its first copy
   lub_outcome copy_outcome[int];
   int multicast_flow_checked;
+
+  // copies seen at egress by frame and port, counted apart from the model's record of them, and
+  // copies that a later frame showed were refused, by frame and queue
+  int copies_seen[longint];
+  bit copies_refused[longint];
+  int copies_checked;
 
   // egress history per port
   lub_egress_record history[NumPorts][$];
@@ -135,6 +143,7 @@ class lub_scoreboard;
       pause_cycle[p].push_back(0);
       pause_value[p].push_back(8'h00);
     end
+    foreach (last_egress[p]) last_egress[p] = -(longint'(1) << 40);
     clear_statistics();
   endfunction
 
@@ -337,6 +346,8 @@ class lub_scoreboard;
     last_queue_arrival.delete();
     last_flow_arrival.delete();
     copy_outcome.delete();
+    copies_seen.delete();
+    copies_refused.delete();
     foreach (history[p]) history[p].delete();
     foreach (egress_busy[p, s]) egress_busy[p][s] = 1'b0;
     recent_ends.delete();
@@ -520,12 +531,18 @@ class lub_scoreboard;
     bit bound_applies;
 
     egress_busy[port][stream] = 1'b0;
+    last_egress[port] = end_cycle;
     if (data.size() < 12) begin
       fail($sformatf("port %0d sent a frame of %0d bytes, too short to identify", port, data.size()
            ));
       return;
     end
     id = {data[8], data[9], data[10], data[11]};
+    copies_seen[longint'(id) * NumPorts + port]++;
+    if (copies_seen[longint'(id) * NumPorts + port] > 1) begin
+      fail($sformatf("port %0d sent frame %0d %0d times, and a port sends one copy of a frame",
+                     port, id, copies_seen[longint'(id) * NumPorts + port]));
+    end
     if (!model.frames.exists(id)) begin
       // a frame still in the commit window is classified now
       foreach (pending[i]) begin
@@ -604,6 +621,21 @@ class lub_scoreboard;
           outcome = result.outcomes[i];
           queue = candidate;
           chosen_in_order = in_order;
+        end
+      end
+    end
+    // The first copy fixes the epoch of a frame of the commit window, and when both epochs place
+    // a copy on its port the choice may be wrong. A later copy on a port that only the other epoch
+    // names then moves the frame to that epoch, if every copy seen fits it.
+    if (outcome == null && copy_outcome.exists(id)) begin
+      foreach (result.outcomes[i]) begin
+        if (result.outcomes[i].drop == DROP_NONE && result.outcomes[i] != copy_outcome[id] &&
+            fits(id, result.outcomes[i])) begin
+          repin(id, result, result.outcomes[i]);
+          outcome = result.outcomes[i];
+          queue = queue_on(outcome, port);
+          bound_applies = 1'b0;
+          break;
         end
       end
     end
@@ -769,6 +801,61 @@ class lub_scoreboard;
     if (result.delivered_copies + result.flushed.size() >= result.copies_left) done(result);
   endfunction
 
+  // the queue of an outcome on a port, or -1
+  function int queue_on(lub_outcome outcome, int port);
+    foreach (outcome.queues[i]) if (outcome.queues[i] / NumPrios == port) return outcome.queues[i];
+    return -1;
+  endfunction
+
+  // every port that sent a copy of the frame has a queue under the outcome
+  function bit fits(int id, lub_outcome outcome);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (copies_seen.exists(longint'(id) * NumPorts + p) && queue_on(outcome, p) < 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // every queue of the outcome has sent its copy, had it flushed, or may have refused it
+  function bit complete_under(int id, lub_model_frame result, lub_outcome outcome);
+    foreach (outcome.queues[i]) begin
+      int queue;
+      queue = outcome.queues[i];
+      if (!copies_seen.exists(longint'(id) * NumPorts + queue / NumPrios) &&
+          !result.flushed.exists(queue) && !result.copy_maybe.exists(queue))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // another epoch that the copies seen fit, and under which the frame has sent every copy, or null
+  function lub_outcome complete_elsewhere(int id, lub_model_frame result);
+    if (!copy_outcome.exists(id)) return null;
+    foreach (result.outcomes[i]) begin
+      if (result.outcomes[i].drop == DROP_NONE && result.outcomes[i] != copy_outcome[id] &&
+          fits(id, result.outcomes[i]) && complete_under(id, result, result.outcomes[i]))
+        return result.outcomes[i];
+    end
+    return null;
+  endfunction
+
+  // the copies already sent move to the queues of the other epoch on their ports
+  function void repin(int id, lub_model_frame result, lub_outcome outcome);
+    bit moved[int];
+    stream_e streams[int];
+    foreach (result.sent_queues[queue]) begin
+      int other;
+      other = queue_on(outcome, queue / NumPrios);
+      moved[other] = 1'b1;
+      streams[other] = STREAM_EXPRESS;
+      if (result.sent_stream.exists(queue)) streams[other] = result.sent_stream[queue];
+    end
+    result.sent_queues = moved;
+    result.sent_stream = streams;
+    copy_outcome[id] = outcome;
+    result.taken = outcome;
+    result.copies_left = copies_expected(result, outcome);
+  endfunction
+
   function int copies_expected(lub_model_frame result, lub_outcome outcome);
     int count;
     count = 0;
@@ -793,6 +880,7 @@ class lub_scoreboard;
       if (passed.copy_maybe.exists(queue)) begin
         model.release_copy(passed, queue);
         passed.copy_maybe.delete(queue);
+        copies_refused[longint'(passed.id) * NumQueues + queue] = 1'b1;
         continue;
       end
       if (passed.outcomes.size() == 1 && passed.verdict == VERDICT_MAYBE &&
@@ -885,16 +973,23 @@ class lub_scoreboard;
     return offered == 0 ? 0.0 : real'(sent) / real'(offered);
   endfunction
 
-  // a queue named by every outcome that the frame may have taken
+  // a queue named by every outcome that the frame may have taken, an epoch under which it is
+  // dropped at classification naming none
   function bit named_by_every_outcome(lub_model_frame result, int queue);
     foreach (result.outcomes[i]) begin
       bit named;
-      if (result.outcomes[i].drop != DROP_NONE) continue;
+      if (result.outcomes[i].drop != DROP_NONE) return 1'b0;
       named = 1'b0;
       foreach (result.outcomes[i].queues[j]) if (result.outcomes[i].queues[j] == queue) named = 1'b1;
       if (!named) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // a frame with no copy out whose admission the model leaves open, or that may have taken an
+  // epoch under which it is dropped at classification, may not have been enqueued at all
+  function bit may_be_dropped(lub_model_frame result);
+    return result.verdict != VERDICT_ADMIT && result.delivered_copies == 0;
   endfunction
 
   // frames of a queue flushed by a drain or a disabled queue
@@ -913,9 +1008,10 @@ class lub_scoreboard;
             result.flushed[queue] = 1'b1;
             model.release_copy(result, queue);
 
-            // the copy may never have been made, since its budget may have refused it or the
-            // frame may have taken an epoch without it
-            if (result.copy_maybe.exists(queue) || !named_by_every_outcome(result, queue))
+            // the copy may never have been made, since its budget may have refused it, the
+            // frame may have taken an epoch without it, or admission may have dropped the frame
+            if (result.copy_maybe.exists(queue) || !named_by_every_outcome(result, queue) ||
+                may_be_dropped(result))
               flushed_maybe[longint'(id) * NumQueues + queue] = 1'b1;
             if (result.copy_maybe.exists(queue)) begin
               result.copy_maybe.delete(queue);
@@ -932,6 +1028,11 @@ class lub_scoreboard;
     foreach (finished[i]) done(finished[i]);
   endfunction
 
+  // a frame with a copy out was admitted, so its copies not possibly refused must follow
+  function bit surely_kept(lub_model_frame result);
+    return result.verdict == VERDICT_ADMIT || result.delivered_copies > 0;
+  endfunction
+
   // frames still expected somewhere
   function int outstanding();
     int count;
@@ -939,9 +1040,41 @@ class lub_scoreboard;
     foreach (open_frames[id]) begin
       lub_model_frame result;
       result = model.frames[id];
-      if (result.reset_era == model.reset_era && result.verdict == VERDICT_ADMIT &&
-          result.delivered_copies + result.flushed.size() < result.copies_left) begin
+      if (result.reset_era == model.reset_era && surely_kept(result) &&
+          result.delivered_copies + result.flushed.size() < result.copies_left &&
+          complete_elsewhere(id, result) == null) begin
         count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // copies that the model does not count on and that may still leave a port which has sent within
+  // the last quiet cycles: those of a frame that admission may have dropped and that has no copy
+  // out yet, and those that their copy budget may have refused
+  function int may_still_leave(int quiet);
+    int count;
+    count = 0;
+    foreach (open_frames[id]) begin
+      lub_model_frame result;
+      result = model.frames[id];
+      if (result.reset_era != model.reset_era) continue;
+      foreach (result.outcomes[i]) begin
+        if (result.outcomes[i].drop != DROP_NONE) continue;
+        if (copy_outcome.exists(id) && copy_outcome[id] != result.outcomes[i]) continue;
+        foreach (result.outcomes[i].queues[j]) begin
+          int queue;
+          int port;
+          queue = result.outcomes[i].queues[j];
+          port  = queue / NumPrios;
+          if (result.sent_queues.exists(queue) || result.flushed.exists(queue)) continue;
+          if (surely_kept(result) && !result.copy_maybe.exists(queue) &&
+              complete_elsewhere(id, result) == null)
+            continue;
+          if (egress_busy[port][STREAM_EXPRESS] || egress_busy[port][STREAM_PREEMPT] ||
+              cycle_count - last_egress[port] < quiet)
+            count++;
+        end
       end
     end
     return count;
@@ -1000,7 +1133,7 @@ class lub_scoreboard;
     foreach (open_frames[id]) begin
       lub_model_frame result;
       result = model.frames[id];
-      if (result.reset_era != model.reset_era || result.verdict != VERDICT_ADMIT) continue;
+      if (result.reset_era != model.reset_era || !surely_kept(result)) continue;
       if (result.delivered_copies + result.flushed.size() >= result.copies_left) continue;
       if (shown++ >= limit) break;
       $display("outstanding: frame %0d of port %0d, %0d bytes, in at %0d, queue %0d of epoch %0d, %0d of %0d copies sent",
@@ -1094,6 +1227,27 @@ class lub_scoreboard;
         end
         continue;
       end
+      if (!quiet && !complete_under(id, result, outcome) && complete_elsewhere(id, result) != null)
+      begin
+        outcome = complete_elsewhere(id, result);
+        repin(id, result, outcome);
+      end
+      if (!quiet) check_copies(id, result, outcome);
+
+      // a frame that was only flushed counts as a drop either way when it may have been dropped
+      // instead, at admission or at classification under the other epoch of a commit window
+      if (may_be_dropped(result)) begin
+        ports[result.port].rx_drops_extra++;
+        if (outcome.entry.kind == KIND_UNICAST) queues[outcome.charge_queue].drop_frames_extra++;
+        else queues[outcome.charge_queue].either_bytes += result.length;
+        foreach (result.outcomes[i]) begin
+          entry_t entry;
+          entry = result.outcomes[i].entry;
+          if (result.outcomes[i].drop != DROP_NONE && entry.kind == KIND_UNICAST &&
+              entry.dest < NumQueues)
+            queues[entry.dest].drop_frames_extra++;
+        end
+      end
       if (result.delivered_copies + result.flushed.size() < result.copies_left &&
           result.verdict == VERDICT_ADMIT && !quiet) begin
         fail($sformatf(
@@ -1147,6 +1301,47 @@ class lub_scoreboard;
         queues[outcome.charge_queue].enq_bytes += result.length;
     end
     if (!quiet) report_band();
+  endfunction
+
+  // copies of a frame that left: each member queue of its epoch sent its copy once or had it
+  // flushed, and no other queue sent one
+  function void check_copies(int id, lub_model_frame result, lub_outcome outcome);
+    int ports_seen;
+    copies_checked++;
+    ports_seen = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (copies_seen.exists(longint'(id) * NumPorts + p)) ports_seen++;
+    end
+    if (ports_seen != result.sent_queues.num()) begin
+      fail($sformatf("frame %0d was seen at egress on %0d ports and counted in %0d queues", id,
+                     ports_seen, result.sent_queues.num()));
+    end
+    foreach (result.sent_queues[queue]) begin
+      if (!(queue inside {outcome.queues})) begin
+        fail($sformatf("queue %0d sent frame %0d, whose copies under epoch %0d are in queues %p",
+                       queue, id, outcome.epoch, outcome.queues));
+      end
+      if (copies_refused.exists(longint'(id) * NumQueues + queue)) begin
+        fail($sformatf("queue %0d sent frame %0d after a later frame of port %0d had left it",
+                       queue, id, result.port));
+      end
+      if (result.flushed.exists(queue)) begin
+        fail($sformatf("queue %0d both sent and flushed its copy of frame %0d", queue, id));
+      end
+    end
+
+    // a frame of the commit window whose copies were all flushed shows no epoch
+    if (result.taken == null && result.outcomes.size() > 1) return;
+    foreach (outcome.queues[i]) begin
+      int queue;
+      queue = outcome.queues[i];
+      if (!result.sent_queues.exists(queue) && !result.flushed.exists(queue) &&
+          !result.copy_maybe.exists(queue) &&
+          !copies_refused.exists(longint'(id) * NumQueues + queue)) begin
+        fail($sformatf("queue %0d neither sent nor flushed its copy of frame %0d (%0d of %0d sent)",
+                       queue, id, result.delivered_copies, result.copies_left));
+      end
+    end
   endfunction
 
   // lossy frames by admission verdict, and how many of each were sent
