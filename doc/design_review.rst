@@ -26,7 +26,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A multicast frame left the old-epoch count when it entered a fan-out FIFO, before its copies were linked, so a unicast frame of a remapped flow could overtake an old copy and staging could reopen while old copies still read the old bank.
      - reorder
      - No fan-out queue. Each RU port has its own copy memories and all copies are linked in the enqueue cycle.
-     - remap_unicast_group, recfg_holds
+     - remap_unicast_group, recfg_holds, mcast_remap_to_unicast and mcast_remap_to_group over 40 frame mixes each with every copy checked against its members (make mixes)
    * - 4
      - A lossy multicast flood to eight ports filled the fan-out FIFO and copy pool, after which lossless multicast frames were dropped at their first cell without XOFF, and lossless copies waited behind many lossy ones.
      - lossless loss, missed target
@@ -36,7 +36,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A flush through the scheduler never selects a disabled or paused queue, so a drain hung. A discard walk that freed a multicast frame's cells while another member's copy was queued freed them twice, and a group whose only enabled member was drained leaked its cells.
      - corruption, hang
      - A flush splices the queue onto the discard list whatever its eligibility, and the walker has its own chain-memory port. A flushed copy only counts as a read. The copy count is fixed at the first cell, and a frame with no member is dropped.
-     - drain_port, review_mcast_drain, mcast_drain_applied, qm_dl_mcast
+     - drain_port, review_mcast_drain, mcast_drain_applied, qm_dl_mcast, and the drain tests with copies pending over 40 frame mixes each with every copy checked against its members (make mixes)
    * - 6
      - A reservation grown from 500 to 1,500 was used at once while lossy queues held the pool's shared space, so the group took cells that other budgets owned, the free list ran dry and the merge stalled every port without XOFF.
      - lossless loss, stall

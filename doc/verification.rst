@@ -557,6 +557,33 @@ The two ran one after the other, each on one simulator thread on a machine share
      - 640 s
      - 4.4 GB
 
+``make synth`` on revision 30b00a5, whose read engine of the RU ports registers its chain read (1,972,199 cells, of which 391,148 registers), and ``make gls`` on its netlist, gave the results below. The two ran side by side, each on one simulator thread, under the same limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Cycles
+     - Unknown before reset
+     - Checked cycles with an unknown control output
+     - Wall time
+     - Peak memory
+   * - smoke_ul
+     - passed
+     - 14,005
+     - 15 of 15 groups
+     - 0 of 12,939
+     - 690 s
+     - 4.9 GB
+   * - smoke_dl (``GLS_TEST=smoke_dl``)
+     - passed
+     - 12,759
+     - 15 of 15 groups
+     - 0 of 11,693
+     - 510 s
+     - 4.4 GB
+
 Running
 -------
 
@@ -646,29 +673,26 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 53.5 ps with no failing end point (make synth, revision 87c1e79, release 1.1), together with the routed timing of each unit alone. Before repair the same netlist misses the clock by 4,771.5 ps at the slow corner over 22,167 end points, 16,265 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
+     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 23.0 ps with no failing end point (make synth, revision 30b00a5), together with the routed timing of each unit alone in each of its parameter sets. Before repair the same netlist misses the clock by 4,767.5 ps at the slow corner over 26,140 end points, 17,939 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
      - The figure before repair times unsized cells with no buffers, which no layout leaves, and the smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. Two rounds of pipelining before that change took the figure before repair from -347.1 ps to -215.3 ps. Every unit laid out alone meets setup and hold at both corners (make pnr, revision 63bba68).
    * - \-
      - The synthesis tool gives paths by the layout estimate only for the whole design, at most four of each kind, so most units in the table of worst paths have only a lower bound by the estimate (105.6 ps), not a figure of their own.
      - No command of the tool times a chosen unit or end point by the estimate.
    * - \-
-     - The equivalence check of the downlink queue manager needs most of its budget of 1,800 s on two threads, so make eqcheck can end that job with no answer, which fails the target. On revision 63bba68 its first run used the whole budget and left 8 compare points undecided, and a second run of the job alone, with the same netlist, proved it with 1,611 s of check time. For release 1.1 it was run as the only job of make eqcheck, beside make formal, and proved in 1,898 s in all.
-     - The netlist has 625,907 cells, and the solver's time varies from run to run. The budget was not raised.
+     - The downlink queue manager is proved in nine parts, its five largest submodules and three RAM wrapper sizes alone and lub_qm with them as black boxes, so make equiv proves the netlist that joins the netlists of the parts and not a flat netlist of the whole unit from one synthesis. Optimisation across the borders of the boxes is not exercised at full size.
+     - As one job of 625,907 cells the proof needed most of its budget of 1,800 s and once ended with no answer (revision 63bba68). In parts the longest took 230 s of check time (make equiv, revision 30b00a5). A flat netlist of lub_qm with the downlink parameters is proved at the reduced size of its layout by make pnr-lub_qm-dl (CELLS=1024). The budget was not raised.
    * - \-
-     - The hold repair on the extracted routes (make pnr, revision 63bba68) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
-     - The stock flow repairs no hold after the detailed route, and one margin for every unit was kept simple. lub_recfg ends at 9.6 ps, under the aim, after the touched nets are routed again.
+     - The hold repair on the extracted routes (make pnr) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 9,752 cells in lub_qm-dl, and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
+     - The stock flow repairs no hold after the detailed route, and one margin for every unit was kept simple. lub_tx-dl ends at 9.9 ps, under the aim, after the touched nets are routed again (make pnr-lub_tx-dl, revision 96363f1).
    * - \-
-     - lub_buf and lub_qm are laid out only at a reduced size, lub_buf with 64 rows a bank (make pnr-lub_buf, ROWS=64, 111,321 cells and 64 macros) and lub_qm with 1,024 buffer cells (make pnr-lub_qm, CELLS=1024, 37,919 cells and 128 macros). At full size they have 215,569 cells with 1,024 macros and 70,308 cells with 2,048 macros.
+     - lub_buf and both queue managers are laid out only at a reduced size, lub_buf with 64 rows a bank (make pnr-lub_buf, ROWS=64, 111,321 cells and 64 macros), the uplink lub_qm with 1,024 buffer cells (make pnr-lub_qm, CELLS=1024, 37,919 cells and 128 macros) and the downlink one also with 1,024 buffer cells (make pnr-lub_qm-dl, CELLS=1024, 230,649 cells and 896 macros). At full size they have 215,569 cells with 1,024 macros, 70,308 cells with 2,048 macros and 625,907 cells.
      - The rows set only the macros and the row multiplexers of lub_buf, and its bank multiplexers and data registers for 1,024-bit cells stay at full size. No layout at full size was tried.
-   * - \-
-     - make pnr lays out each unit in its own default parameters, which are those of the uplink, so the downlink's lub_qm (NUM_OUT=8, MCAST_EN=1, 625,907 cells at full size), lub_tx (NUM_OUT=8, DATA_W=64), lub_rx of the DU ports (DATA_W=512) and lub_merge (NUM_IN=2) have no layout. Their timing rests on the layout estimate of the full-size build.
-     - The layout flow takes one parameter set per unit. The downlink queue manager holds 16,147 of the 21,331 end points that fail before repair, so it is the first that a layout of the downlink sets should take.
    * - \-
      - The single-port wrapper tiles fakeram7_64x256, so the 16 buffer banks take 1,024 macros of 1,556 um² (1,593,446 um² in all), where 256 fakeram7_256x256 took 715,008 um². The register-file wrapper tiles fakeregfile_64x64 in place of fakeregfile_128x64, at 83 % of its area for half the words. 131 of the 521 pins of fakeram7_64x256 still come to 0.060 um of its own M4 straps, where M4 keeps 0.072 um from wide metal. Arrays of 1,024 x 10 bits take 32 fakeregfile_32x46, so the area of the lub_alloc layout grew from 42,571 um² to 62,226 um².
      - The abstracts of fakeram7_256x256 and fakeregfile_128x64 put 131 and 52 M4 pins 0.024 um from their own M4 power straps, which no router cleared. fakeregfile_64x64 and fakeregfile_32x46 keep 0.072 um. The macros are placed so that vias land at the pins' outer ends, 0.073 um from the straps, and every unit was then routed with no faults (make pnr, revisions e3b53ec and 63bba68).
    * - \-
-     - The equivalence reference of lub_rx, lub_adm, lub_csr, lub_recfg and the downlink lub_qm has findings of unknown values (constants, indexes and a memory read), which the proof takes as free inputs. They have not been reviewed one by one.
-     - Every job was proved with them (make equiv, then named make eqcheck, revision 63bba68, the downlink queue manager in its second run), and no design change was traced to them.
+     - The equivalence reference of lub_rx, lub_adm, lub_csr, lub_recfg and lub_qm_copies has findings of unknown values (constants, indexes and a memory read), which the proof takes as free inputs. They have not been reviewed one by one.
+     - Every job was proved with them (make equiv, revision 30b00a5), and no design change was traced to them.
    * - \-
      - The layouts have no layout-versus-schematic check. The proof of make pnr covers the netlist that the router writes from its database, not the connectivity of the GDS.
      - The macros have no GDS in the platform, and no such check was set up.
