@@ -591,7 +591,7 @@ Running
 
 The plusarg ``+MIX=N`` gives a test another frame mix under its registered seed. The environment makes N unused objects per port while it is built, which draws on the random state of the test before any traffic, so every later random frame changes. MIX=0, the default, draws nothing. ``--mixes 1-40`` (or a list such as ``2,7``) runs each selected test once per mix under the name NAME_mixN, and a mix that is to stay in the regression is registered under that name with ``+MIX=N`` among its plusargs.
 
-``make mixes`` runs the 24 tests that send multicast frames over frame mixes 1 to 40 (``MIXES``) on three slots (``MIX_JOBS``), outside CI. They are the 22 such tests of the default build and lean_all_ports and lean_cov_classify, whose frames of multicast entries the lean build drops at classification, so that there no copy may leave and RX_DROPS counts them. On revision 107d334 all 960 runs passed, in 2,289 s with 12,691 s of processor time. Two earlier runs found faults of the testbench, none of the design. On revision 02da4af, before a drain waited for the copies that the model does not count on, mcast_flood (the only test run there) failed under 10 of the 40 mixes, each time with copies of RU port 0 sent after its counters were computed. On revision 63cb77e, 14 of the 960 runs failed: seven of hold_removal_split, which counted appended frames before their port could send them, six of mcast_remap_to_unicast and mcast_remap_overlap, whose frames of the commit window the scoreboard gave the wrong epoch, and one of mcast_drain_loaded, whose flushed frame had been dropped at classification under the new epoch.
+``make mixes`` runs the 24 tests that send multicast frames over frame mixes 1 to 40 (``MIXES``) on three slots (``MIX_JOBS``), outside CI. They are the 22 such tests of the default build and lean_all_ports and lean_cov_classify, whose frames of multicast entries the lean build drops at classification, so that there no copy may leave and RX_DROPS counts them. On revision 107d334 all 960 runs passed, in 2,289 s with 12,691 s of processor time. On revision 9dff7fa, whose read engine of the RU ports registers its chain read, ``make mixes MIX_JOBS=7`` was stopped for time after 477 runs, all passed: all 40 mixes of all_ports, drain_port, lean_all_ports, mcast_drain_depth, mcast_drain_loaded, mcast_flood, mcast_remap_overlap, mcast_remap_to_group, mcast_remap_to_unicast, mcast_residence_uplink and review_mcast_drain, and 37 of mcast_remap_removed_fallback. The other 12 tests were not run over mixes on that revision. Two earlier runs found faults of the testbench, none of the design. On revision 02da4af, before a drain waited for the copies that the model does not count on, mcast_flood (the only test run there) failed under 10 of the 40 mixes, each time with copies of RU port 0 sent after its counters were computed. On revision 63cb77e, 14 of the 960 runs failed: seven of hold_removal_split, which counted appended frames before their port could send them, six of mcast_remap_to_unicast and mcast_remap_overlap, whose frames of the commit window the scoreboard gave the wrong epoch, and one of mcast_drain_loaded, whose flushed frame had been dropped at classification under the new epoch.
 
 A clean-clone run of ``.ci/run`` with an empty home folder on revision 9dff7fa, with the registered chain read of the RU-port transmit unit, the copy-by-copy check and the frame mixes, ended with 263 passed and 0 failed in 24 minutes on eight processors: make lint and make elab on both builds, make test (157 tests, 943 s), make formal (55 proofs, 1,301 s) and make coverage (99.6 % of the RTL's lines, 98.5 % of its branches and 147 of 147 cover points, 1,346 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 80 s). The time on two processors was not measured. A clean-clone run of ``.ci/run`` with an empty home folder on revision 1b4d8e9, release 1.1, ended with 262 passed and 0 failed in 25 minutes on eight processors: make lint and make elab on both builds, make test (156 tests, 974 s), make formal (55 proofs, 976 s) and make coverage (99.6 % of the RTL's lines, 98.4 % of its branches and 147 of 147 cover points, 1,382 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 121 s). The time on two processors was not measured. A clean-clone run of ``.ci/run`` with an empty home folder on revision 98e54da, which adds adm_drop_pulses and the induction proofs of the mutants, ended with 212 passed and 0 failed in 30 minutes on eight processors: make test (120 tests, 1,091 s), make formal (53 proofs, 1,027 s) and make coverage (99.5 % of the RTL's lines, 98.5 % of its branches and 126 of 126 cover points, 1,487 s) side by side, then make mutants (31 killed, 2 proved equivalent and 1 waived, 105 s). A clean-clone run of ``.ci/run`` with an empty home folder on revision 2f7d55e, whose design, tests and proofs are those of the release, ended with 211 passed and 0 failed in 28 minutes on eight processors, six of them for its first 21 minutes while an equivalence job held the other two. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (850 s), all 53 proofs of make formal (1,377 s) and make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,479 s), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 228 s). An earlier clean-clone run of revision 63bba68, with the same design, tests and proofs, was held to two processors while layouts, synthesis and equivalence runs used the other six. It passed everything but mutant m032, whose equivalence check the kernel stopped at 14.2 GB (see Known issues), and took 80 minutes, with make coverage 4,581 s, make formal 2,405 s and make test 1,465 s side by side and make mutants 242 s after them. On the simulator recfg_random and recfg_epoch_wrap take about two minutes each, drr_long about one, and every other test under 35 s (make test, revision 63bba68). make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, and the unit tests not in its skip list.
 
