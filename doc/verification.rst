@@ -666,6 +666,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - Issue
      - Reason
    * - \-
+     - A drain waits for a copy that admission may have refused, or a frame that it may have dropped, only until every port the copy may leave has taken no beat for 1,024 cycles. Such a copy held back longer, for example by a slow shaper or a long pause, can still leave after the counters are read and fail the counter check.
+     - The 1,024 cycles are a choice of the testbench, not a bound of the specification, which gives none for the end of an undecided frame. No test has shown it.
+   * - \-
      - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows one feature at a time.
    * - \-
