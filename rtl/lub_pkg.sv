@@ -91,6 +91,24 @@ package lub_pkg;
   localparam int unsigned HIST_BINS = 16;
   localparam int unsigned COUNTER_W = 64;
 
+  // time-aware gates
+  localparam int unsigned TOD_W = 64;
+  localparam int unsigned GATE_ENTRIES = 32;
+  localparam int unsigned GATE_ENTRY_W = 5;
+  localparam int unsigned GATE_LEN_W = 6;
+  localparam int unsigned GATE_NS_W = 32;
+  localparam int unsigned GATE_BYTES_W = 16;
+  localparam int unsigned GATE_RATE_W = 16;
+  localparam int unsigned GATE_RATE_FRAC_W = 12;
+  localparam int unsigned GATE_HOLD_BYTES_W = 14;
+  localparam int unsigned GATE_MIN_NS = 64;
+  localparam int unsigned GATE_STEP_NS = 64;
+  localparam int unsigned GATE_WORK_NS = 4096;
+  localparam int unsigned GATE_MARGIN_NS = 32;
+  localparam int unsigned GATE_WINDOW_W = 13;
+  localparam logic [GATE_RATE_W-1:0] GATE_RATE_RU_RESET = 16'h3200;
+  localparam logic [GATE_RATE_W-1:0] GATE_RATE_DU_RESET = 16'hC800;
+
   // register interface
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -385,6 +403,56 @@ package lub_pkg;
 
   // multicast group memberships
   typedef logic [NUM_MC_GROUPS-1:0][NUM_RU-1:0] lub_mc_groups_t;
+
+  // gate control list operations; the fourth code sets gate states
+  typedef enum logic [1:0] {
+    GATE_OP_SET     = 2'd0,
+    GATE_OP_HOLD    = 2'd1,
+    GATE_OP_RELEASE = 2'd2
+  } lub_gate_op_e;
+
+  typedef enum logic [3:0] {
+    GATE_CHG_NONE             = 4'd0,
+    GATE_CHG_PENDING          = 4'd1,
+    GATE_CHG_DONE             = 4'd2,
+    GATE_CHG_REFUSED_PENDING  = 4'd3,
+    GATE_CHG_REFUSED_LENGTH   = 4'd4,
+    GATE_CHG_REFUSED_INTERVAL = 4'd5,
+    GATE_CHG_REFUSED_CYCLE    = 4'd6,
+    GATE_CHG_REFUSED_DISABLED = 4'd7
+  } lub_gate_status_e;
+
+  // access to the gate register window, one at a time
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [GATE_WINDOW_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strb;
+  } lub_gate_req_t;
+
+  // gate state of one egress port as its transmit unit checks it
+  typedef struct packed {
+    logic check;
+    logic active;
+    logic [NUM_PRIOS-1:0] open;
+    logic [NUM_PRIOS-1:0][GATE_BYTES_W-1:0] room;
+    logic [NUM_PRIOS-1:0] relief;
+    logic [NUM_PRIOS-1:0][GATE_BYTES_W-1:0] relief_room;
+    logic [NUM_PRIOS-1:0][GATE_BYTES_W-1:0] until_open;
+    logic [NUM_PRIOS-1:0][GATE_BYTES_W-1:0] longest;
+    logic [GATE_HOLD_BYTES_W-1:0] hold_bytes;
+  } lub_gate_view_t;
+
+  function automatic lub_gate_view_t gate_view_open();
+    lub_gate_view_t view;
+    view = '0;
+    view.open = '1;
+    view.room = '1;
+    view.until_open = '1;
+    view.longest = '1;
+    return view;
+  endfunction
 
   // reset values of the configuration
   localparam logic [ALPHA_W-1:0] ALPHA_ONE = 4'd6;
