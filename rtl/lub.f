@@ -51,4 +51,5 @@ lub_tx_engine.sv
 lub_tx_port.sv
 lub_tx_selq.sv
 lub_tx_stream.sv
+lub_gate.sv
 lub_top.sv
