@@ -106,6 +106,7 @@ package lub_pkg;
   localparam int unsigned GATE_WORK_NS = 4096;
   localparam int unsigned GATE_MARGIN_NS = 32;
   localparam int unsigned GATE_WINDOW_W = 13;
+  localparam int unsigned GATE_RUN_W = 18;
   localparam logic [GATE_RATE_W-1:0] GATE_RATE_RU_RESET = 16'h3200;
   localparam logic [GATE_RATE_W-1:0] GATE_RATE_DU_RESET = 16'hC800;
 
@@ -443,6 +444,31 @@ package lub_pkg;
     logic [NUM_PRIOS-1:0][GATE_BYTES_W-1:0] longest;
     logic [GATE_HOLD_BYTES_W-1:0] hold_bytes;
   } lub_gate_view_t;
+
+  // one entry of a gate control list
+  typedef struct packed {
+    lub_gate_op_e op;
+    logic [NUM_PRIOS-1:0] gates;
+    logic [GATE_NS_W-1:0] interval;
+  } lub_gate_entry_t;
+
+  // what the pass keeps of one entry: per gate the bytes its state lasts after the entry ends,
+  // whether hold is set where that open run ends, and the open run after the release ending that
+  // hold; and the time from the entry's end to the start of the next set-and-hold entry
+  typedef struct packed {
+    logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] run;
+    logic [NUM_PRIOS-1:0] close_hold;
+    logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] relief_run;
+    logic [GATE_NS_W-1:0] to_rise;
+  } lub_gate_result_t;
+
+  // what the pass keeps of a whole list
+  typedef struct packed {
+    logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] longest;
+    logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] start_run;
+    logic [GATE_NS_W-1:0] first_rise;
+    logic [NUM_PRIOS-1:0] short_gates;
+  } lub_gate_summary_t;
 
   function automatic lub_gate_view_t gate_view_open();
     lub_gate_view_t view;
