@@ -51,5 +51,9 @@ lub_tx_engine.sv
 lub_tx_port.sv
 lub_tx_selq.sv
 lub_tx_stream.sv
+lub_gate_rem.sv
+lub_gate_pass.sv
+lub_gate_port_view.sv
+lub_gate_port.sv
 lub_gate.sv
 lub_top.sv

@@ -91,6 +91,7 @@ module lub_gate
   logic [NUM_PORTS-1:0][TOD_W-1:0] change_time;
   logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] short_gates;
   logic [NUM_PORTS-1:0] changed;
+  logic [NUM_PORTS-1:0] change_done;
   logic [NUM_PORTS-1:0] stepped;
 
   // access stages
@@ -348,7 +349,7 @@ module lub_gate
   end
 
   always_comb begin
-    if (pending[acc_port]) begin
+    if (pending[acc_port] || step_pending[acc_port]) begin
       change_code = GATE_CHG_REFUSED_PENDING;
     end else if (!enable_q[acc_port]) begin
       change_code = GATE_CHG_REFUSED_DISABLED;
@@ -373,7 +374,7 @@ module lub_gate
       for (int p = 0; p < int'(NUM_PORTS); p++) begin
         if (change_req && acc_port == PORT_W'(p)) begin
           code_q[p] <= change_code;
-        end else if (changed[p] && code_q[p] == GATE_CHG_PENDING) begin
+        end else if (change_done[p]) begin
           code_q[p] <= GATE_CHG_DONE;
         end
       end
@@ -474,9 +475,6 @@ module lub_gate
       .rd_data_o(op_rd_data)
   );
 
-  // register reads take the read port first
-  assign list_rd_en = do_list_read;
-  assign list_rd_addr = list_addr(acc_port, admin_bank, acc_entry);
 
   // time of day, one sample a cycle
   logic tod_valid_q;
@@ -518,51 +516,269 @@ module lub_gate
   assign tod_delta = tod_diff_lo_q[6:0];
 
   // port schedules
+  logic [NUM_PORTS-1:0] rem_req;
+  logic [NUM_PORTS-1:0] rem_wire;
+  logic [NUM_PORTS-1:0][TOD_W-1:0] rem_first;
+  logic [NUM_PORTS-1:0][TOD_W-1:0] rem_base;
+  logic [NUM_PORTS-1:0][GATE_NS_W-1:0] rem_divisor;
+  logic [NUM_PORTS-1:0] rem_gnt;
+  logic [NUM_PORTS-1:0] rem_done;
+  logic [NUM_PORTS-1:0] fetch_req;
+  logic [NUM_PORTS-1:0] fetch_bank;
+  logic [NUM_PORTS-1:0][GATE_ENTRY_W-1:0] fetch_entry;
+  logic [NUM_PORTS-1:0] fetch_gnt;
+  logic [NUM_PORTS-1:0] pass_req;
+  logic [NUM_PORTS-1:0] pass_bank;
+  logic [NUM_PORTS-1:0] pass_gnt;
+  logic [NUM_PORTS-1:0] pass_done;
+  lub_gate_entry_t list_word;
+  lub_gate_result_t result_word;
+  lub_gate_summary_t pass_summary;
+  logic pass_done_bank;
+  logic [TOD_W-1:0] rem_result;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    lub_gate_view_t view_d;
+    lub_gate_port #(
+        .PREEMPT_EN(PREEMPT_EN),
+        .FIFO_BYTES((p < NUM_RU) ? 2 * CELL_BYTES : 8 * CELL_BYTES)
+    ) u_port (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .tod_i           (tod_i),
+        .now_i           (tod_q),
+        .delta_i         (tod_delta),
+        .step_i          (tod_step),
+        .enable_i        (enable_q[p]),
+        .admin_gates_i   (admin_gates_q[p]),
+        .active_i        (port_cfg_i[p].preempt_active),
+        .wire_overhead_i (port_cfg_i[p].wire_overhead),
+        .hold_advance_i  (hold_advance_q[p]),
+        .hold_bytes_i    (hold_bytes_q[p]),
+        .rate_i          (rate_q[p]),
+        .allowance_i     (allowance_q[p]),
+        .change_i        (change_accept && acc_port == PORT_W'(p)),
+        .base_i          (base_q[p]),
+        .cycle_i         (cycle_q[p]),
+        .length_i        (length_q[p]),
+        .oper_bank_o     (oper_bank[p]),
+        .pending_o       (pending[p]),
+        .step_pending_o  (step_pending[p]),
+        .time_known_o    (time_known[p]),
+        .running_o       (running[p]),
+        .entry_o         (entry[p]),
+        .gates_o         (gates_now[p]),
+        .change_time_o   (change_time[p]),
+        .short_gates_o   (short_gates[p]),
+        .changed_o       (changed[p]),
+        .change_done_o   (change_done[p]),
+        .rem_req_o       (rem_req[p]),
+        .rem_wire_o      (rem_wire[p]),
+        .rem_first_o     (rem_first[p]),
+        .rem_base_o      (rem_base[p]),
+        .rem_divisor_o   (rem_divisor[p]),
+        .rem_gnt_i       (rem_gnt[p]),
+        .rem_done_i      (rem_done[p]),
+        .rem_result_i    (rem_result),
+        .fetch_req_o     (fetch_req[p]),
+        .fetch_bank_o    (fetch_bank[p]),
+        .fetch_entry_o   (fetch_entry[p]),
+        .fetch_gnt_i     (fetch_gnt[p]),
+        .fetch_entry_i   (list_word),
+        .fetch_result_i  (result_word),
+        .pass_req_o      (pass_req[p]),
+        .pass_bank_o     (pass_bank[p]),
+        .pass_gnt_i      (pass_gnt[p]),
+        .pass_done_i     (pass_done[p]),
+        .pass_done_bank_i(pass_done_bank),
+        .pass_summary_i  (pass_summary),
+        .view_o          (view_o[p]),
+        .hold_o          (hold_o[p])
+    );
 
-    always_comb begin
-      view_d = gate_view_open();
-      view_d.check = enable_q[p];
-      view_d.active = PREEMPT_EN && port_cfg_i[p].preempt_active;
-      view_d.hold_bytes = hold_bytes_q[p];
-      if (enable_q[p]) begin
-        view_d.open = admin_gates_q[p];
-        for (int g = 0; g < int'(NUM_PRIOS); g++) begin
-          view_d.room[g] = admin_gates_q[p][g] ? '1 : '0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        view_o[p] <= gate_view_open();
-        hold_o[p] <= 1'b0;
-      end else begin
-        view_o[p] <= view_d;
-        hold_o[p] <= 1'b0;
-      end
-    end
-
-    assign oper_bank[p] = 1'b0;
-    assign pending[p] = 1'b0;
-    assign time_known[p] = 1'b0;
-    assign running[p] = 1'b0;
-    assign step_pending[p] = 1'b0;
     assign hold[p] = hold_o[p];
-    assign entry[p] = '0;
-    assign gates_now[p] = view_o[p].open;
-    assign change_time[p] = '0;
-    assign short_gates[p] = '0;
-    assign changed[p] = 1'b0;
     assign stepped[p] = tod_step && enable_q[p];
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the schedules take these in the next revision
-  logic unused;
-  assign unused = ^{change_accept, tod_delta};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // remainder unit, change times ahead of wire times
+  localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
+
+  logic rem_idle;
+  logic rem_start;
+  logic [NUM_PORTS-1:0] rem_change_req;
+  logic [NUM_PORTS-1:0] rem_offer;
+  logic [PORT_IDX_W-1:0] rem_pick;
+  logic [PORT_IDX_W-1:0] rem_owner_q;
+  logic rem_unit_done;
+
+  assign rem_change_req = rem_req & ~rem_wire;
+  assign rem_offer = (rem_change_req != '0) ? rem_change_req : rem_req;
+
+  lub_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_rem_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (rem_offer & {NUM_PORTS{rem_idle}}),
+      .advance_i  (rem_start),
+      .gnt_o      (rem_gnt),
+      .gnt_idx_o  (rem_pick),
+      .gnt_valid_o(rem_start)
+  );
+
+  lub_gate_rem u_rem (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (rem_start),
+      .wire_i   (rem_wire[rem_pick]),
+      .first_i  (rem_first[rem_pick]),
+      .base_i   (rem_base[rem_pick]),
+      .divisor_i(rem_divisor[rem_pick]),
+      .idle_o   (rem_idle),
+      .done_o   (rem_unit_done),
+      .result_o (rem_result)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rem_owner_q <= '0;
+    end else if (rem_start) begin
+      rem_owner_q <= rem_pick;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      rem_done[p] = rem_unit_done && rem_owner_q == PORT_IDX_W'(p);
+    end
+  end
+
+  // pass unit, one port at a time
+  logic pass_idle;
+  logic pass_start;
+  logic [PORT_IDX_W-1:0] pass_pick;
+  logic [PORT_IDX_W-1:0] pass_owner_q;
+  logic pass_owner_bank_q;
+  logic pass_rd_req;
+  logic [GATE_ENTRY_W-1:0] pass_rd_entry;
+  logic pass_rd_gnt;
+  logic pass_wr_en;
+  logic [GATE_ENTRY_W-1:0] pass_wr_entry;
+  lub_gate_result_t pass_wr_data;
+  logic pass_unit_done;
+
+  lub_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_pass_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (pass_req & {NUM_PORTS{pass_idle}}),
+      .advance_i  (pass_start),
+      .gnt_o      (pass_gnt),
+      .gnt_idx_o  (pass_pick),
+      .gnt_valid_o(pass_start)
+  );
+
+  lub_gate_pass u_pass (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (pass_start),
+      .length_i       (length_q[pass_pick][pass_bank[pass_pick]]),
+      .cycle_i        (cycle_q[pass_pick][pass_bank[pass_pick]]),
+      .rate_i         (rate_q[pass_pick]),
+      .wire_overhead_i(port_cfg_i[pass_pick].wire_overhead),
+      .allowance_i    (allowance_q[pass_pick]),
+      .idle_o         (pass_idle),
+      .rd_req_o       (pass_rd_req),
+      .rd_entry_o     (pass_rd_entry),
+      .rd_gnt_i       (pass_rd_gnt),
+      .rd_data_i      (list_word),
+      .wr_en_o        (pass_wr_en),
+      .wr_entry_o     (pass_wr_entry),
+      .wr_data_o      (pass_wr_data),
+      .done_o         (pass_unit_done),
+      .summary_o      (pass_summary)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_owner_q      <= '0;
+      pass_owner_bank_q <= 1'b0;
+    end else if (pass_start) begin
+      pass_owner_q      <= pass_pick;
+      pass_owner_bank_q <= pass_bank[pass_pick];
+    end
+  end
+
+  assign pass_done_bank = pass_owner_bank_q;
+
+  always_comb begin
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      pass_done[p] = pass_unit_done && pass_owner_q == PORT_IDX_W'(p);
+    end
+  end
+
+  // read port of the lists: register reads, then the schedules in turn, then the pass
+  logic fetch_any;
+  logic [PORT_IDX_W-1:0] fetch_pick;
+  logic fetch_go;
+
+  lub_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_fetch_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (fetch_req & {NUM_PORTS{!do_list_read}}),
+      .advance_i  (fetch_go),
+      .gnt_o      (fetch_gnt),
+      .gnt_idx_o  (fetch_pick),
+      .gnt_valid_o(fetch_go)
+  );
+
+  assign fetch_any = (fetch_req != '0);
+  assign pass_rd_gnt = pass_rd_req && !do_list_read && !fetch_any;
+
+  always_comb begin
+    if (do_list_read) begin
+      list_rd_addr = list_addr(acc_port, admin_bank, acc_entry);
+    end else if (fetch_go) begin
+      list_rd_addr = list_addr(PORT_W'(fetch_pick), fetch_bank[fetch_pick],
+                               fetch_entry[fetch_pick]);
+    end else begin
+      list_rd_addr = list_addr(PORT_W'(pass_owner_q), pass_owner_bank_q, pass_rd_entry);
+    end
+  end
+
+  assign list_rd_en = do_list_read || fetch_go || pass_rd_gnt;
+  assign list_word.op = lub_gate_op_e'(op_rd_data);
+  assign list_word.gates = gates_rd_data;
+  assign list_word.interval = interval_rd_data;
+
+  // results of the pass
+  logic result_wr_en;
+  logic [LIST_ADDR_W-1:0] result_wr_addr;
+  lub_gate_result_t result_wr_data;
+
+  assign result_wr_en = init_q || pass_wr_en;
+  assign result_wr_addr = init_q ? init_addr_q :
+      list_addr(PORT_W'(pass_owner_q), pass_owner_bank_q, pass_wr_entry);
+  assign result_wr_data = init_q ? '0 : pass_wr_data;
+
+  lub_ram_1r1w #(
+      .DEPTH(LIST_DEPTH),
+      .WIDTH($bits(lub_gate_result_t))
+  ) u_results (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (result_wr_en),
+      .wr_addr_i(result_wr_addr),
+      .wr_data_i(result_wr_data),
+      .rd_en_i  (list_rd_en),
+      .rd_addr_i(list_rd_addr),
+      .rd_data_o(result_word)
+  );
+
+  `LUB_ASSERT(OneReader, $onehot0({do_list_read, fetch_go, pass_rd_gnt}))
+  `LUB_ASSERT(PassOwnerSteady, !pass_idle |-> $stable(pass_owner_q))
 
   // response
   always_ff @(posedge clk_i or negedge rst_ni) begin
