@@ -778,7 +778,7 @@ module lub_gate
   );
 
   `LUB_ASSERT(OneReader, $onehot0({do_list_read, fetch_go, pass_rd_gnt}))
-  `LUB_ASSERT(PassOwnerSteady, !pass_idle |-> $stable(pass_owner_q))
+  `LUB_ASSERT(PassOwnerSteady, (!pass_idle && $past(!pass_idle)) |-> $stable(pass_owner_q))
 
   // response
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -67,6 +67,7 @@ module lub_gate_port
 );
 
   localparam int unsigned HALF_W = TOD_W / 2;
+  localparam int unsigned LATE_W = 12;
   localparam int unsigned LEAD_W = GATE_NS_W + 2;
   localparam int unsigned WIRE_BYTES = MAX_FRAME_BYTES + FIFO_BYTES;
   localparam int unsigned WIRE_W = 17;
@@ -147,6 +148,7 @@ module lub_gate_port
   logic                                   want_current;
   fetch_kind_e                            fetch_kind;
   logic                                   fetch_back;
+  logic                                   stalled;
 
   // distance to the change or restart time
   logic      [HALF_W:0]                   cut_lo_q;
@@ -165,7 +167,8 @@ module lub_gate_port
   logic                                   cycle_cross;
   logic                                   entry_cross;
   logic      [              6:0]          over_cycle;
-  logic      [              6:0]          over_entry;
+  logic      [       LATE_W-1:0]          over_entry;
+  logic      [       LATE_W-1:0]          late_q;
   logic                                   take_bank;
   lub_gate_entry_t                        take_first;
   logic      [    GATE_NS_W-1:0]          take_cycle;
@@ -243,7 +246,7 @@ module lub_gate_port
   assign entry_cross = has_next_q && (left_next_q[GATE_NS_W-1:7] == '0)
       && (left_next_q[6:0] <= delta_i);
   assign over_cycle = delta_i - left_cycle_q[6:0];
-  assign over_entry = delta_i - left_next_q[6:0];
+  assign over_entry = late_q + LATE_W'(delta_i) - LATE_W'(left_next_q[6:0]);
   assign left_entry = (has_next_q && left_next_q < left_cycle_q) ? left_next_q : left_cycle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,6 +256,7 @@ module lub_gate_port
       entry_q          <= '0;
       left_cycle_q     <= '0;
       left_next_q      <= '0;
+      late_q           <= '0;
       has_next_q       <= 1'b0;
       current_q        <= '0;
       current_result_q <= '0;
@@ -287,7 +291,7 @@ module lub_gate_port
             first_ok_q[fetch_bank_q]     <= 1'b1;
           end
           default: begin
-            if (running_q && fetch_bank_q == oper_bank_q && fetch_index_q == entry_q) begin
+            if (running_q && fetch_bank_q == oper_bank_q && fetch_index_q == entry_q && !stalled) begin
               current_result_q <= fetch_result_i;
               current_ok_q     <= 1'b1;
             end
@@ -318,6 +322,7 @@ module lub_gate_port
         next_ok_q        <= 1'b0;
         left_cycle_q     <= take_cycle - GATE_NS_W'(cut_over);
         left_next_q      <= take_first.interval - GATE_NS_W'(cut_over);
+        late_q           <= '0;
         has_next_q       <= take_length > GATE_LEN_W'(1);
         hold_state_q     <= hold_after(1'b0, take_first.op);
         changed_o        <= 1'b1;
@@ -331,9 +336,18 @@ module lub_gate_port
           next_ok_q        <= 1'b0;
           left_cycle_q     <= cycle_i[oper_bank_q] - GATE_NS_W'(over_cycle);
           left_next_q      <= first_q[oper_bank_q].interval - GATE_NS_W'(over_cycle);
+          late_q           <= '0;
           has_next_q       <= oper_length > GATE_LEN_W'(1);
           hold_state_q     <= hold_after(hold_state_q, first_q[oper_bank_q].op);
+        end else if (entry_cross && !next_ok_q) begin
+          // Without the next entry the schedule waits and counts the time it is late, so that
+          // it catches up exactly. The rooms read zero meanwhile.
+          left_cycle_q <= left_cycle_q - GATE_NS_W'(delta_i);
+          left_next_q  <= '0;
+          late_q       <= over_entry[LATE_W-1] ? late_q : over_entry;
+          current_ok_q <= 1'b0;
         end else if (entry_cross) begin
+          late_q           <= '0;
           entry_q          <= entry_q + 1'b1;
           current_q        <= next_q;
           current_result_q <= next_result_q;
@@ -510,7 +524,8 @@ module lub_gate_port
   assign want_next = running_q && has_next_q && !next_ok_q;
   assign want_first = (!first_ok_q[oper_bank_q] && running_q && summary_ok_q[oper_bank_q])
       || (!first_ok_q[pend_bank] && pending_q && summary_ok_q[pend_bank]);
-  assign want_current = running_q && !current_ok_q && summary_ok_q[oper_bank_q];
+  assign stalled = has_next_q && left_next_q == '0;
+  assign want_current = running_q && !current_ok_q && !stalled && summary_ok_q[oper_bank_q];
 
   always_comb begin
     fetch_kind    = FETCH_CURRENT;
@@ -591,7 +606,7 @@ module lub_gate_port
       .left_entry_i   (left_entry),
       .current_i      (current_q),
       .result_i       (current_result_q),
-      .result_ok_i    (current_ok_q),
+      .result_ok_i    (current_ok_q && !stalled),
       .hold_state_i   (hold_state_q),
       .oper_summary_i (summary_q[oper_bank_q]),
       .oper_ok_i      (summary_ok_q[oper_bank_q]),
@@ -617,8 +632,8 @@ module lub_gate_port
       summary_q[oper_bank_q].short_gates : '0;
 
   `LUB_ASSERT(EntryBelowLength, running_q |-> GATE_LEN_W'(entry_q) < oper_length)
-  `LUB_ASSERT(NextFetchedInTime, (running_q && !frozen_now && !take && entry_cross && !cycle_cross)
-                                 |-> next_ok_q)
+  `LUB_ASSERT(LateBelowInterval, (running_q && !frozen_now && !take && entry_cross && !cycle_cross
+                                  && next_ok_q) |-> GATE_NS_W'(over_entry) < next_q.interval)
   `LUB_ASSERT(SmallOverrun, take |-> (cut_lo_q[HALF_W-1:0] == '0
                                       || cut_lo_q[HALF_W-1:0] >= HALF_W'(-64)))
   `LUB_ASSERT(PassBeforeChange, take |-> summary_ok_q[take_bank])

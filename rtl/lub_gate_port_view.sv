@@ -318,8 +318,7 @@ module lub_gate_port_view
           view_o.longest[g] <= '1;
         end else begin
           view_o.room[g] <= room;
-          view_o.until_open[g] <= (open_now[g] && sample4_q.open[g]) ? room :
-              take_off(until_q[g], admit_q);
+          view_o.until_open[g] <= open_now[g] ? room : take_off(until_q[g], admit_q);
           view_o.relief[g] <= relief;
           view_o.relief_room[g] <= relief ?
               take_off(sample4_q.result.relief_run[g], ADM_W'(allowance_i)) : '0;
