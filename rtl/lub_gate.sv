@@ -92,6 +92,7 @@ module lub_gate
   logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] short_gates;
   logic [NUM_PORTS-1:0] changed;
   logic [NUM_PORTS-1:0] change_done;
+  logic [NUM_PORTS-1:0] wire_ready;
   logic [NUM_PORTS-1:0] stepped;
 
   // access stages
@@ -166,7 +167,8 @@ module lub_gate
     end
   end
 
-  assign init_done_o = !init_q;
+  // the wire times of the ports come from the remainder unit during the initialization pass
+  assign init_done_o = !init_q && (wire_ready == '1);
 
   // request stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -528,6 +530,8 @@ module lub_gate
   logic [NUM_PORTS-1:0][GATE_ENTRY_W-1:0] fetch_entry;
   logic [NUM_PORTS-1:0] fetch_gnt;
   logic [NUM_PORTS-1:0] pass_req;
+  logic [NUM_PORTS-1:0] pass_urgent;
+  logic [NUM_PORTS-1:0] pass_offer;
   logic [NUM_PORTS-1:0] pass_bank;
   logic [NUM_PORTS-1:0] pass_gnt;
   logic [NUM_PORTS-1:0] pass_done;
@@ -570,6 +574,7 @@ module lub_gate
         .change_time_o   (change_time[p]),
         .short_gates_o   (short_gates[p]),
         .changed_o       (changed[p]),
+        .wire_ready_o    (wire_ready[p]),
         .change_done_o   (change_done[p]),
         .rem_req_o       (rem_req[p]),
         .rem_wire_o      (rem_wire[p]),
@@ -586,6 +591,7 @@ module lub_gate
         .fetch_entry_i   (list_word),
         .fetch_result_i  (result_word),
         .pass_req_o      (pass_req[p]),
+        .pass_urgent_o   (pass_urgent[p]),
         .pass_bank_o     (pass_bank[p]),
         .pass_gnt_i      (pass_gnt[p]),
         .pass_done_i     (pass_done[p]),
@@ -666,12 +672,15 @@ module lub_gate
   lub_gate_result_t pass_wr_data;
   logic pass_unit_done;
 
+  // passes for a pending change go ahead of those for a new rate or allowance
+  assign pass_offer = ((pass_req & pass_urgent) != '0) ? (pass_req & pass_urgent) : pass_req;
+
   lub_rr_arb #(
       .N(NUM_PORTS)
   ) u_pass_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (pass_req & {NUM_PORTS{pass_idle}}),
+      .req_i      (pass_offer & {NUM_PORTS{pass_idle}}),
       .advance_i  (pass_start),
       .gnt_o      (pass_gnt),
       .gnt_idx_o  (pass_pick),

@@ -37,6 +37,7 @@ module lub_gate_pass
   typedef enum logic [2:0] {
     PASS_IDLE,
     PASS_LOAD,
+    PASS_PREP,
     PASS_LAP,
     PASS_DRAIN,
     PASS_TAIL,
@@ -98,12 +99,19 @@ module lub_gate_pass
   logic [1:0] lap_q;
   logic [GATE_ENTRY_W-1:0] index_q;
   logic [GATE_ENTRY_W-1:0] succ_q;
+  logic [GATE_NS_W-1:0] succ_span_q;
+  logic [NUM_PRIOS-1:0] succ_gates_q;
+  logic succ_hold_op_q;
+  logic succ_release_q;
+  logic succ_state_q;
+  logic longest_valid_q;
+  logic [NUM_PRIOS-1:0] longest_mask_q;
+  logic [NUM_PRIOS-1:0][GATE_NS_W-1:0] longest_sum_q;
   chain_t chain_q;
   chain_t chain_d;
   logic step;
   logic [NUM_PRIOS-1:0][GATE_NS_W-1:0] sum;
   logic [GATE_NS_W-1:0] rise_sum;
-  logic succ_hold;
   logic [NUM_PRIOS-1:0][GATE_NS_W-1:0] longest_q;
   logic [NUM_PRIOS-1:0][GATE_NS_W-1:0] start_run_q;
   logic [GATE_NS_W-1:0] first_rise_q;
@@ -164,6 +172,11 @@ module lub_gate_pass
       lap_q         <= '0;
       index_q       <= '0;
       succ_q        <= '0;
+      succ_span_q   <= '0;
+      succ_gates_q  <= '0;
+      succ_hold_op_q <= 1'b0;
+      succ_release_q <= 1'b0;
+      succ_state_q  <= 1'b0;
       chain_q       <= '0;
       longest_q     <= '0;
       start_run_q   <= '0;
@@ -224,29 +237,37 @@ module lub_gate_pass
               running_q <= GATE_LEN_W'(word_index_q) + 1'b1;
             end
             if (GATE_LEN_W'(word_index_q) + 1'b1 == length_q) begin
-              state_q <= PASS_LAP;
+              state_q <= PASS_PREP;
             end
           end
+        end
+
+        // entry 0 is the successor of the last entry that runs
+        PASS_PREP: begin
+          succ_span_q    <= span_q[0];
+          succ_gates_q   <= gates_q[0];
+          succ_hold_op_q <= hold_op_q[0];
+          succ_release_q <= release_op_q[0];
+          succ_state_q   <= seen_q[0] ? last_q[0] : end_state_q;
+          state_q        <= PASS_LAP;
         end
 
         // Three laps backward from the last entry that runs. A run is exact after the first
         // lap, the run after a release after the second and the relief after the third.
         PASS_LAP: begin
           if (step) begin
-            chain_q <= chain_d;
-            succ_q  <= index_q;
-            if (lap_q == LAST_LAP) begin
+            chain_q        <= chain_d;
+            succ_q         <= index_q;
+            succ_span_q    <= span_q[index_q];
+            succ_gates_q   <= gates_q[index_q];
+            succ_hold_op_q <= hold_op_q[index_q];
+            succ_release_q <= release_op_q[index_q];
+            succ_state_q   <= seen_q[index_q] ? last_q[index_q] : end_state_q;
+            if (lap_q == LAST_LAP && succ_q == '0) begin
               for (int g = 0; g < int'(NUM_PRIOS); g++) begin
-                if (gates_q[succ_q][g] && sum[g] > longest_q[g]) begin
-                  longest_q[g] <= sum[g];
-                end
+                start_run_q[g] <= succ_gates_q[g] ? sum[g] : '0;
               end
-              if (succ_q == '0) begin
-                for (int g = 0; g < int'(NUM_PRIOS); g++) begin
-                  start_run_q[g] <= gates_q[0][g] ? sum[g] : '0;
-                end
-                first_rise_q <= hold_op_q[0] ? '0 : rise_sum;
-              end
+              first_rise_q <= succ_hold_op_q ? '0 : rise_sum;
             end
             if (index_q == '0) begin
               index_q <= GATE_ENTRY_W'(running_q - 1'b1);
@@ -283,6 +304,14 @@ module lub_gate_pass
         default: state_q <= PASS_IDLE;
       endcase
 
+      if (longest_valid_q) begin
+        for (int g = 0; g < int'(NUM_PRIOS); g++) begin
+          if (longest_mask_q[g] && longest_sum_q[g] > longest_q[g]) begin
+            longest_q[g] <= longest_sum_q[g];
+          end
+        end
+      end
+
       // a new job starts its laps from the virtual successor of the last entry
       if (state_q == PASS_IDLE && start_i) begin
         lap_q       <= '0;
@@ -304,22 +333,34 @@ module lub_gate_pass
     end
   end
 
-  // one backward step: entry index_q from its successor succ_q
-  assign succ_hold = seen_q[succ_q] ? last_q[succ_q] : end_state_q;
-  assign rise_sum = add_ns(span_q[succ_q], chain_q.to_rise);
+  // longest open runs, a cycle after the step that gives them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      longest_valid_q <= 1'b0;
+      longest_mask_q  <= '0;
+      longest_sum_q   <= '0;
+    end else begin
+      longest_valid_q <= step && lap_q == LAST_LAP;
+      longest_mask_q  <= succ_gates_q;
+      longest_sum_q   <= sum;
+    end
+  end
+
+  // one backward step: entry index_q from its successor
+  assign rise_sum = add_ns(succ_span_q, chain_q.to_rise);
 
   always_comb begin
     for (int g = 0; g < int'(NUM_PRIOS); g++) begin
       logic same;
-      same = (gates_q[index_q][g] == gates_q[succ_q][g]);
-      sum[g] = add_ns(span_q[succ_q], chain_q.run[g]);
+      same = (gates_q[index_q][g] == succ_gates_q[g]);
+      sum[g] = add_ns(succ_span_q, chain_q.run[g]);
       chain_d.run[g] = same ? sum[g] : '0;
-      chain_d.close_hold[g] = same ? chain_q.close_hold[g] : succ_hold;
-      chain_d.release_run[g] = release_op_q[succ_q] ? (gates_q[succ_q][g] ? sum[g] : '0) :
+      chain_d.close_hold[g] = same ? chain_q.close_hold[g] : succ_state_q;
+      chain_d.release_run[g] = succ_release_q ? (succ_gates_q[g] ? sum[g] : '0) :
           chain_q.release_run[g];
       chain_d.relief[g] = same ? chain_q.relief[g] : chain_q.release_run[g];
     end
-    chain_d.to_rise = hold_op_q[succ_q] ? '0 : rise_sum;
+    chain_d.to_rise = succ_hold_op_q ? '0 : rise_sum;
   end
 
   // in the last lap a step waits until the emitter has taken the runs of the entry before

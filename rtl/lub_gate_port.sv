@@ -37,6 +37,7 @@ module lub_gate_port
     output logic              [        TOD_W-1:0]   change_time_o,
     output logic              [    NUM_PRIOS-1:0]   short_gates_o,
     output logic                                    changed_o,
+    output logic                                    wire_ready_o,
     output logic                                    change_done_o,
     // remainder unit
     output logic                                    rem_req_o,
@@ -56,6 +57,7 @@ module lub_gate_port
     input  lub_gate_result_t                        fetch_result_i,
     // pass
     output logic                                    pass_req_o,
+    output logic                                    pass_urgent_o,
     output logic                                    pass_bank_o,
     input  logic                                    pass_gnt_i,
     input  logic                                    pass_done_i,
@@ -127,6 +129,7 @@ module lub_gate_port
   logic                                   job_need_q;
   logic                                   wire_need_q;
   logic      [    GATE_NS_W-1:0]          wire_ns_q;
+  logic                                   wire_ready_q;
   logic      [  GATE_RATE_W-1:0]          rate_seen_q;
   logic      [ GATE_BYTES_W-1:0]          allowance_seen_q;
   logic      [              7:0]          overhead_seen_q;
@@ -299,6 +302,10 @@ module lub_gate_port
         endcase
       end
 
+      if (change_i) begin
+        first_ok_q[pend_bank] <= 1'b0;
+      end
+
       // a pass leaves the copies of its list stale
       if (pass_done_i) begin
         first_ok_q[pass_done_bank_i] <= 1'b0;
@@ -387,6 +394,7 @@ module lub_gate_port
       job_need_q       <= 1'b0;
       wire_need_q      <= 1'b1;
       wire_ns_q        <= '0;
+      wire_ready_q     <= 1'b0;
       rate_seen_q      <= '0;
       allowance_seen_q <= '0;
       overhead_seen_q  <= '0;
@@ -441,7 +449,9 @@ module lub_gate_port
           end
         end
         JOB_WANT: begin
-          if (rem_gnt_i) begin
+          if (!rem_req_o) begin
+            job_q <= JOB_IDLE;
+          end else if (rem_gnt_i) begin
             job_q <= JOB_BUSY;
             if (job_wire_q) begin
               wire_need_q <= params_moved;
@@ -455,7 +465,8 @@ module lub_gate_port
             job_q <= JOB_IDLE;
             if (job_wire_q) begin
               if (!wire_need_q) begin
-                wire_ns_q <= rem_result_i[GATE_NS_W-1:0];
+                wire_ns_q    <= rem_result_i[GATE_NS_W-1:0];
+                wire_ready_q <= 1'b1;
               end
             end else if (!job_need_q && lead_stage_q == 2'd0 && (pending_q || restart_q)) begin
               known_q       <= 1'b1;
@@ -509,7 +520,9 @@ module lub_gate_port
     end
   end
 
-  assign rem_req_o = (job_q == JOB_WANT);
+  // a change time is asked for only while its change or restart is pending and X is in place
+  assign rem_req_o = (job_q == JOB_WANT)
+      && (job_wire_q || ((pending_q || restart_q) && enable_i && lead_stage_q == 2'd0));
   assign rem_wire_o = job_wire_q;
   assign wire_bytes = WIRE_W'(WIRE_BYTES) + WIRE_W'(wire_overhead_i) + WIRE_W'(allowance_i);
   assign rem_first_o = job_wire_q ? (TOD_W'(wire_bytes) << GATE_RATE_FRAC_W) : cut_time_q;
@@ -518,6 +531,8 @@ module lub_gate_port
 
   // passes, the pending list first
   assign pass_req_o = !pass_busy_q && (pass_need_q != '0);
+  assign pass_urgent_o = pending_q && pass_need_q[pend_bank];
+  assign wire_ready_o = wire_ready_q;
   assign pass_bank_o = pass_need_q[pend_bank] ? pend_bank : oper_bank_q;
 
   // reads: the next entry first, then entry 0 of either list, then the current entry again
@@ -573,7 +588,10 @@ module lub_gate_port
       end
       if (pass_done_i) begin
         summary_q[pass_done_bank_i]    <= pass_summary_i;
-        summary_ok_q[pass_done_bank_i] <= 1'b1;
+        summary_ok_q[pass_done_bank_i] <= !pass_need_q[pass_done_bank_i];
+      end
+      if (change_i) begin
+        summary_ok_q[pend_bank] <= 1'b0;
       end
     end
   end
@@ -637,8 +655,6 @@ module lub_gate_port
   `LUB_ASSERT(SmallOverrun, take |-> (cut_lo_q[HALF_W-1:0] == '0
                                       || cut_lo_q[HALF_W-1:0] >= HALF_W'(-64)))
   `LUB_ASSERT(PassBeforeChange, take |-> summary_ok_q[take_bank])
-  `LUB_ASSERT(NoJobWithoutNeed, (job_q == JOB_WANT && !job_wire_q)
-                                |-> (pending_q || restart_q || !enable_i))
   `LUB_ASSERT_KNOWN(StateKnown, {running_q, pending_q, restart_q, entry_q, hold_o})
 
 endmodule
