@@ -413,7 +413,9 @@ module lub_gate_port
       // the wire time and the stored bytes follow the rate, allowance and overhead
       if (params_moved) begin
         wire_need_q <= 1'b1;
-        pass_need_q[oper_bank_q] <= running_q;
+        if (running_q) begin
+          pass_need_q[oper_bank_q] <= 1'b1;
+        end
         if (pending_q) begin
           pass_need_q[pend_bank] <= 1'b1;
         end
@@ -556,8 +558,9 @@ module lub_gate_port
     end
   end
 
-  // one read in flight, and none while a pass may still write the results asked for
-  assign fetch_req_o = !fetch_wait_q && !pass_busy_q && (want_next || want_first || want_current);
+  // One read in flight. A pass of the running list leaves each result word old or new, and the
+  // words read meanwhile are read again when it ends.
+  assign fetch_req_o = !fetch_wait_q && (want_next || want_first || want_current);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
