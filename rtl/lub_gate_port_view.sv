@@ -101,6 +101,8 @@ module lub_gate_port_view
   logic [GATE_NS_W-1:0] mul_in_q;
   logic mul_cut_q;
   logic mul_cut_ok_q;
+  logic [GATE_NS_W-1:0] cut_hold_q;
+  logic pair_q;
   sample_t sample;
   sample_t sample1_q;
   sample_t sample2_q;
@@ -180,9 +182,9 @@ module lub_gate_port_view
 
   assign hold_o = hold_q;
 
-  // The bytes to the end of the current entry and to the cut share one multiplier in turns. The
-  // view reaches the transmit unit about eight cycles after the sample it was made from, and
-  // GATE_MARGIN_NS, taken off every room, covers that age.
+  // The bytes to the end of the current entry and to the cut of one sample share a multiplier in
+  // turns. The view reaches the transmit unit up to ten cycles after the sample it was made from,
+  // and GATE_MARGIN_NS, taken off every room, covers that age at the usual pace of tod.
   assign sample.enable = enable_i;
   assign sample.running = running_i;
   assign sample.frozen = frozen_i;
@@ -199,14 +201,16 @@ module lub_gate_port_view
       mul_in_q     <= '0;
       mul_cut_q    <= 1'b0;
       mul_cut_ok_q <= 1'b0;
+      cut_hold_q   <= '0;
       sample1_q    <= '0;
     end else begin
-      sel_q        <= !sel_q;
-      mul_in_q     <= sel_q ? cut_left_i : left_entry_i;
-      mul_cut_q    <= sel_q;
-      mul_cut_ok_q <= cut_ready_i && (pending_i || restart_i);
+      sel_q     <= !sel_q;
+      mul_in_q  <= sel_q ? cut_hold_q : left_entry_i;
+      mul_cut_q <= sel_q;
       if (!sel_q) begin
-        sample1_q <= sample;
+        cut_hold_q   <= cut_left_i;
+        mul_cut_ok_q <= cut_ready_i && (pending_i || restart_i);
+        sample1_q    <= sample;
       end
     end
   end
@@ -236,21 +240,25 @@ module lub_gate_port_view
       bytes_left_q <= '0;
       bytes_cut_q  <= '0;
       sample3_q    <= '0;
+      pair_q       <= 1'b0;
     end else if (prod_cut_q) begin
       bytes_cut_q <= prod_cut_ok_q ? bytes : '0;
+      pair_q      <= 1'b1;
     end else begin
       bytes_left_q <= bytes;
       sample3_q    <= sample2_q;
+      pair_q       <= 1'b0;
     end
   end
 
-  // rooms before the allowance and margin
+  // Rooms before the allowance and margin, once both products of a sample are in. Each product
+  // rounds down, so an open run that ends at the change time may read one byte short of it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_q    <= '0;
       until_q   <= '0;
       sample4_q <= '0;
-    end else begin
+    end else if (pair_q) begin
       sample4_q <= sample3_q;
       for (int g = 0; g < int'(NUM_PRIOS); g++) begin
         logic [GATE_RUN_W-1:0] own;
@@ -266,7 +274,8 @@ module lub_gate_port_view
         if (!sample3_q.pending && !sample3_q.restart) begin
           room_q[g]  <= own;
           until_q[g] <= own;
-        end else if (sample3_q.pending && sample3_q.known && own >= bytes_cut_q) begin
+        end else if (sample3_q.pending && sample3_q.known
+                     && add_run(own, GATE_RUN_W'(1)) >= bytes_cut_q) begin
           room_q[g]  <= add_run(bytes_cut_q, pend_ok_i ? pend_summary_i.start_run[g] : '0);
           until_q[g] <= shorter;
         end else begin
