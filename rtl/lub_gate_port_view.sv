@@ -182,9 +182,10 @@ module lub_gate_port_view
 
   assign hold_o = hold_q;
 
-  // The bytes to the end of the current entry and to the cut of one sample share a multiplier in
-  // turns. The view reaches the transmit unit up to ten cycles after the sample it was made from,
-  // and GATE_MARGIN_NS, taken off every room, covers that age at the usual pace of tod.
+  // The bytes to the end of the current entry and, while a change or restart is pending, to the
+  // cut of the same sample share a multiplier in turns. The view reaches the transmit unit up to
+  // ten cycles after the sample it was made from, and GATE_MARGIN_NS, taken off every room,
+  // covers that age at the usual pace of tod.
   assign sample.enable = enable_i;
   assign sample.running = running_i;
   assign sample.frozen = frozen_i;
@@ -204,7 +205,7 @@ module lub_gate_port_view
       cut_hold_q   <= '0;
       sample1_q    <= '0;
     end else begin
-      sel_q     <= !sel_q;
+      sel_q     <= !sel_q && (pending_i || restart_i);
       mul_in_q  <= sel_q ? cut_hold_q : left_entry_i;
       mul_cut_q <= sel_q;
       if (!sel_q) begin
@@ -247,7 +248,7 @@ module lub_gate_port_view
     end else begin
       bytes_left_q <= bytes;
       sample3_q    <= sample2_q;
-      pair_q       <= 1'b0;
+      pair_q       <= !sample2_q.pending && !sample2_q.restart;
     end
   end
 
