@@ -345,7 +345,10 @@ module lub_gate_port
           left_next_q      <= first_q[oper_bank_q].interval - GATE_NS_W'(over_cycle);
           late_q           <= '0;
           has_next_q       <= oper_length > GATE_LEN_W'(1);
-          hold_state_q     <= hold_after(hold_state_q, first_q[oper_bank_q].op);
+          // the last entry may be cut to less than a cycle and pass unseen, but not its operation
+          hold_state_q     <= hold_after(
+              (entry_cross && next_ok_q) ? hold_after(hold_state_q, next_q.op) : hold_state_q,
+              first_q[oper_bank_q].op);
         end else if (entry_cross && !next_ok_q) begin
           // Without the next entry the schedule waits and counts the time it is late, so that
           // it catches up exactly. The rooms read zero meanwhile.
@@ -629,6 +632,7 @@ module lub_gate_port
       .result_i       (current_result_q),
       .result_ok_i    (current_ok_q && !stalled),
       .hold_state_i   (hold_state_q),
+      .took_i         (changed_o),
       .oper_summary_i (summary_q[oper_bank_q]),
       .oper_ok_i      (summary_ok_q[oper_bank_q]),
       .pend_summary_i (summary_q[pend_bank]),

@@ -33,6 +33,7 @@ module lub_gate_port_view
     input  lub_gate_result_t                     result_i,
     input  logic                                 result_ok_i,
     input  logic                                 hold_state_i,
+    input  logic                                 took_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // each list gives the view only part of its summary
     input  lub_gate_summary_t                    oper_summary_i,
@@ -136,7 +137,10 @@ module lub_gate_port_view
   end
 
   // Hold compares one cycle after the schedule and so starts RISE_EARLY_NS early, which is
-  // allowed since hold may rise before HOLD_ADVANCE but not after it.
+  // allowed since hold may rise before HOLD_ADVANCE but not after it. The next set-and-hold start
+  // after an entry is also the next one after the entry that follows it unless that one sets
+  // hold itself, so the sum of the entry before carries hold across a short release entry.
+  // Right after a change the sum of the old list is dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_entry_q  <= '0;
@@ -151,7 +155,7 @@ module lub_gate_port_view
       to_rise_q     <= result_i.to_rise;
       cut_rise_q    <= cut_left_i;
       first_rise_q  <= pend_summary_i.first_rise;
-      rise_old_ok_q <= running_i && !frozen_i && result_ok_i && !hold_state_i;
+      rise_old_ok_q <= running_i && !frozen_i && result_ok_i;
       rise_new_ok_q <= running_i && !frozen_i && pending_i && known_i && cut_ready_i && pend_ok_i;
       rise_limit_q  <= RISE_W'(hold_advance_i) + RISE_W'(RISE_EARLY_NS);
     end
@@ -167,7 +171,7 @@ module lub_gate_port_view
       if (frozen_i) begin
         hold_d = hold_q;
       end else begin
-        hold_d = hold_state_i || rise_q || rise_new_q;
+        hold_d = hold_state_i || ((rise_q || rise_new_q) && !took_i);
       end
     end
   end
