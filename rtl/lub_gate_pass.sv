@@ -483,6 +483,8 @@ module lub_gate_pass
                                                         && 32'(length_q) <= GATE_ENTRIES))
   `LUB_ASSERT(SomeEntryRuns, (state_q == PASS_LAP) |-> running_q != '0)
   `LUB_ASSERT(IndexBelowRunning, (state_q == PASS_LAP) |-> GATE_LEN_W'(index_q) < running_q)
+  `LUB_ASSERT(RunningNotAboveLength, running_q <= length_q)
+  `LUB_ASSERT(SpanWithinCycle, (state_q == PASS_LAP) |-> succ_span_q <= cycle_q)
   `LUB_ASSERT(WriteInRange, wr_en_o |-> GATE_LEN_W'(wr_entry_o) < length_q)
   `LUB_ASSERT_KNOWN(DoneKnown, {done_o, wr_en_o, rd_req_o})
 

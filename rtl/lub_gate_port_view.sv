@@ -355,6 +355,8 @@ module lub_gate_port_view
 
   `LUB_ASSERT(OpenOnlyByList, view_o.check |-> (view_o.open & ~listed_q) == '0)
   `LUB_ASSERT(OpenWithoutCheck, !view_o.check |-> (view_o.open == '1 && view_o.relief == '0))
+  `LUB_ASSERT(LongestOpenWithoutList, (view_o.check && !$past(running_i)) |-> view_o.longest == '1)
+  `LUB_ASSERT(NoHoldWithoutList, hold_o |-> $past(running_i))
   `LUB_ASSERT(ReliefOnlyOpen, (view_o.relief & ~view_o.open) == '0)
   for (genvar g = 0; g < NUM_PRIOS; g++) begin : g_bounds
     `LUB_ASSERT(ClosedHasNoRoom, !view_o.open[g] |-> view_o.room[g] == '0)
