@@ -55,5 +55,6 @@ lub_gate_rem.sv
 lub_gate_pass.sv
 lub_gate_port_view.sv
 lub_gate_port.sv
+lub_gate_regs.sv
 lub_gate.sv
 lub_top.sv

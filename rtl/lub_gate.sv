@@ -25,59 +25,21 @@ module lub_gate
     output logic           [               3:0]   event_o
 );
 
-  localparam int unsigned BLOCK_W = 9;
-  localparam int unsigned OFFSET_W = BLOCK_W - 2;
   localparam int unsigned LIST_DEPTH = NUM_PORTS * 2 * GATE_ENTRIES;
   localparam int unsigned LIST_ADDR_W = $clog2(LIST_DEPTH);
   localparam int unsigned LANES = 4;
 
-  // word offsets of the port block
-  typedef enum logic [OFFSET_W-1:0] {
-    REG_CTRL           = 7'h00,
-    REG_ADMIN_BASE_LO  = 7'h01,
-    REG_ADMIN_BASE_HI  = 7'h02,
-    REG_ADMIN_CYCLE    = 7'h03,
-    REG_ADMIN_LENGTH   = 7'h04,
-    REG_CONFIG_CHANGE  = 7'h05,
-    REG_CHANGE_STATUS  = 7'h06,
-    REG_OPER_STATE     = 7'h07,
-    REG_OPER_BASE_LO   = 7'h08,
-    REG_OPER_BASE_HI   = 7'h09,
-    REG_OPER_CYCLE     = 7'h0A,
-    REG_OPER_LENGTH    = 7'h0B,
-    REG_CHANGE_TIME_LO = 7'h0C,
-    REG_CHANGE_TIME_HI = 7'h0D,
-    REG_HOLD_ADVANCE   = 7'h0E,
-    REG_HOLD_BYTES     = 7'h0F,
-    REG_RATE           = 7'h10,
-    REG_ALLOWANCE      = 7'h11,
-    REG_GATE_OVERRUNS  = 7'h12,
-    REG_SHORT_GATES    = 7'h13,
-    REG_GATE_EVENTS    = 7'h14
-  } gate_reg_e;
-
-  typedef enum logic [1:0] {
-    EVENT_CHANGED = 2'd0,
-    EVENT_REFUSED = 2'd1,
-    EVENT_STEP    = 2'd2,
-    EVENT_OVERRUN = 2'd3
-  } gate_event_e;
-
-  // per-port registers
-  logic [NUM_PORTS-1:0] enable_q;
-  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] admin_gates_q;
-  logic [NUM_PORTS-1:0][1:0][TOD_W-1:0] base_q;
-  logic [NUM_PORTS-1:0][1:0][GATE_NS_W-1:0] cycle_q;
-  logic [NUM_PORTS-1:0][1:0][GATE_LEN_W-1:0] length_q;
-  logic [NUM_PORTS-1:0][1:0][GATE_ENTRIES-1:0][LANES-1:0] long_q;
-  logic [NUM_PORTS-1:0][1:0][GATE_ENTRIES-1:0] short_q;
-  logic [NUM_PORTS-1:0][GATE_NS_W-1:0] hold_advance_q;
-  logic [NUM_PORTS-1:0][GATE_HOLD_BYTES_W-1:0] hold_bytes_q;
-  logic [NUM_PORTS-1:0][GATE_RATE_W-1:0] rate_q;
-  logic [NUM_PORTS-1:0][GATE_BYTES_W-1:0] allowance_q;
-  logic [NUM_PORTS-1:0][31:0] overruns_q;
-  logic [NUM_PORTS-1:0][3:0] events_q;
-  lub_gate_status_e [NUM_PORTS-1:0] code_q;
+  // registers of each port
+  logic [NUM_PORTS-1:0] enable;
+  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] admin_gates;
+  logic [NUM_PORTS-1:0][1:0][TOD_W-1:0] base;
+  logic [NUM_PORTS-1:0][1:0][GATE_NS_W-1:0] cycle;
+  logic [NUM_PORTS-1:0][1:0][GATE_LEN_W-1:0] length;
+  logic [NUM_PORTS-1:0][GATE_NS_W-1:0] hold_advance;
+  logic [NUM_PORTS-1:0][GATE_HOLD_BYTES_W-1:0] hold_bytes;
+  logic [NUM_PORTS-1:0][GATE_RATE_W-1:0] rate;
+  logic [NUM_PORTS-1:0][GATE_BYTES_W-1:0] allowance;
+  logic [NUM_PORTS-1:0] change;
 
   // state of the port schedules
   logic [NUM_PORTS-1:0] oper_bank;
@@ -85,7 +47,6 @@ module lub_gate
   logic [NUM_PORTS-1:0] time_known;
   logic [NUM_PORTS-1:0] running;
   logic [NUM_PORTS-1:0] step_pending;
-  logic [NUM_PORTS-1:0] hold;
   logic [NUM_PORTS-1:0][GATE_ENTRY_W-1:0] entry;
   logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] gates_now;
   logic [NUM_PORTS-1:0][TOD_W-1:0] change_time;
@@ -95,33 +56,15 @@ module lub_gate
   logic [NUM_PORTS-1:0] wire_ready;
   logic [NUM_PORTS-1:0] stepped;
 
-  // access stages
-  logic acc_valid_q;
-  logic acc_write_q;
-  logic [GATE_WINDOW_W-1:0] acc_addr_q;
-  logic [APB_DATA_W-1:0] acc_wdata_q;
-  logic [APB_DATA_W/8-1:0] acc_strb_q;
-  logic [PORT_W-1:0] acc_port;
-  logic [OFFSET_W-1:0] acc_word;
-  logic acc_in_list;
-  logic [GATE_ENTRY_W-1:0] acc_entry;
-  logic acc_interval;
-  logic acc_mapped;
-  logic acc_admin;
-  logic acc_ro;
-  logic acc_err;
-  logic do_write;
-  logic do_list_read;
-  logic change_req;
-  logic [APB_DATA_W-1:0] reg_rdata;
-  logic list_read_q;
-  logic list_interval_q;
-  logic rsp_valid_q;
-  logic rsp_err_q;
-  logic [APB_DATA_W-1:0] rsp_rdata_q;
-  logic [APB_DATA_W-1:0] old_word;
-  logic [APB_DATA_W-1:0] new_word;
-  logic admin_bank;
+  // register accesses to the lists
+  logic reg_list_write;
+  logic reg_list_read;
+  logic [PORT_W-1:0] reg_list_port;
+  logic reg_list_bank;
+  logic [GATE_ENTRY_W-1:0] reg_list_entry;
+  logic reg_list_interval;
+  logic [APB_DATA_W/8-1:0] reg_list_strb;
+  logic [APB_DATA_W-1:0] reg_list_data;
 
   // list memory
   logic init_q;
@@ -138,21 +81,56 @@ module lub_gate
   logic [GATE_NS_W-1:0] interval_rd_data;
   logic [NUM_PRIOS-1:0] gates_rd_data;
   logic [1:0] op_rd_data;
+  lub_gate_entry_t list_word;
 
   function automatic logic [LIST_ADDR_W-1:0] list_addr(logic [PORT_W-1:0] port, logic bank,
                                                        logic [GATE_ENTRY_W-1:0] index);
     return LIST_ADDR_W'({port, bank, index});
   endfunction
 
-  function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old,
-                                                  logic [APB_DATA_W-1:0] data,
-                                                  logic [APB_DATA_W/8-1:0] strb);
-    logic [APB_DATA_W-1:0] result;
-    for (int i = 0; i < APB_DATA_W / 8; i++) begin
-      result[8*i+:8] = strb[i] ? data[8*i+:8] : old[8*i+:8];
-    end
-    return result;
-  endfunction
+  // register window
+  lub_gate_regs u_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_i          (req_i),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_rdata_o    (rsp_rdata_o),
+      .rsp_err_o      (rsp_err_o),
+      .enable_o       (enable),
+      .admin_gates_o  (admin_gates),
+      .base_o         (base),
+      .cycle_o        (cycle),
+      .length_o       (length),
+      .hold_advance_o (hold_advance),
+      .hold_bytes_o   (hold_bytes),
+      .rate_o         (rate),
+      .allowance_o    (allowance),
+      .change_o       (change),
+      .oper_bank_i    (oper_bank),
+      .pending_i      (pending),
+      .step_pending_i (step_pending),
+      .time_known_i   (time_known),
+      .running_i      (running),
+      .hold_i         (hold_o),
+      .entry_i        (entry),
+      .gates_i        (gates_now),
+      .change_time_i  (change_time),
+      .short_gates_i  (short_gates),
+      .changed_i      (changed),
+      .change_done_i  (change_done),
+      .stepped_i      (stepped),
+      .overrun_i      (overrun_i),
+      .event_o        (event_o),
+      .list_write_o   (reg_list_write),
+      .list_read_o    (reg_list_read),
+      .list_port_o    (reg_list_port),
+      .list_bank_o    (reg_list_bank),
+      .list_entry_o   (reg_list_entry),
+      .list_interval_o(reg_list_interval),
+      .list_strb_o    (reg_list_strb),
+      .list_data_o    (reg_list_data),
+      .list_word_i    (list_word)
+  );
 
   // initialization pass, clears both lists of every port
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,269 +148,17 @@ module lub_gate
   // the wire times of the ports come from the remainder unit during the initialization pass
   assign init_done_o = !init_q && (wire_ready == '1);
 
-  // request stage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_valid_q <= 1'b0;
-      acc_write_q <= 1'b0;
-      acc_addr_q  <= '0;
-      acc_wdata_q <= '0;
-      acc_strb_q  <= '0;
-    end else begin
-      acc_valid_q <= req_i.valid;
-      if (req_i.valid) begin
-        acc_write_q <= req_i.write;
-        acc_addr_q  <= req_i.addr;
-        acc_wdata_q <= req_i.wdata;
-        acc_strb_q  <= req_i.strb;
-      end
-    end
-  end
-
-  // decode
-  assign acc_port = acc_addr_q[GATE_WINDOW_W-1:BLOCK_W];
-  assign acc_word = acc_addr_q[BLOCK_W-1:2];
-  assign acc_in_list = acc_word[OFFSET_W-1];
-  assign acc_entry = acc_word[GATE_ENTRY_W:1];
-  assign acc_interval = acc_word[0];
-  assign admin_bank = !oper_bank[acc_port];
-
-  always_comb begin
-    acc_mapped = 1'b0;
-    acc_admin  = 1'b0;
-    acc_ro     = 1'b0;
-    if (32'(acc_port) < NUM_PORTS && acc_addr_q[1:0] == 2'b00) begin
-      if (acc_in_list) begin
-        acc_mapped = 1'b1;
-        acc_admin  = 1'b1;
-      end else begin
-        case (acc_word)
-          REG_CTRL, REG_HOLD_ADVANCE, REG_HOLD_BYTES, REG_RATE, REG_ALLOWANCE, REG_GATE_OVERRUNS,
-              REG_GATE_EVENTS, REG_CONFIG_CHANGE: begin
-            acc_mapped = 1'b1;
-          end
-          REG_ADMIN_BASE_LO, REG_ADMIN_BASE_HI, REG_ADMIN_CYCLE, REG_ADMIN_LENGTH: begin
-            acc_mapped = 1'b1;
-            acc_admin  = 1'b1;
-          end
-          REG_CHANGE_STATUS, REG_OPER_STATE, REG_OPER_BASE_LO, REG_OPER_BASE_HI, REG_OPER_CYCLE,
-              REG_OPER_LENGTH, REG_CHANGE_TIME_LO, REG_CHANGE_TIME_HI, REG_SHORT_GATES: begin
-            acc_mapped = 1'b1;
-            acc_ro     = 1'b1;
-          end
-          default: begin
-            acc_mapped = 1'b0;
-          end
-        endcase
-      end
-    end
-  end
-
-  // A write to the administrative list while a change is pending is refused, as is one to a
-  // read-only register.
-  assign acc_err = !acc_mapped
-      || (acc_write_q && (acc_ro || (acc_admin && pending[acc_port])));
-  assign do_write = acc_valid_q && acc_write_q && !acc_err;
-  assign do_list_read = acc_valid_q && !acc_write_q && !acc_err && acc_in_list;
-  assign change_req = do_write && !acc_in_list && acc_word == REG_CONFIG_CHANGE && acc_wdata_q[0];
-
-  // read data of the plain registers
-  always_comb begin
-    reg_rdata = '0;
-    case (acc_word)
-      REG_CTRL: begin
-        reg_rdata[0] = enable_q[acc_port];
-        reg_rdata[15:8] = admin_gates_q[acc_port];
-      end
-      REG_ADMIN_BASE_LO: reg_rdata = base_q[acc_port][admin_bank][31:0];
-      REG_ADMIN_BASE_HI: reg_rdata = base_q[acc_port][admin_bank][63:32];
-      REG_ADMIN_CYCLE: reg_rdata = cycle_q[acc_port][admin_bank];
-      REG_ADMIN_LENGTH: reg_rdata[GATE_LEN_W-1:0] = length_q[acc_port][admin_bank];
-      REG_CHANGE_STATUS: begin
-        reg_rdata[3:0] = code_q[acc_port];
-        reg_rdata[4] = pending[acc_port];
-        reg_rdata[5] = time_known[acc_port];
-      end
-      REG_OPER_STATE: begin
-        reg_rdata[GATE_ENTRY_W-1:0] = entry[acc_port];
-        reg_rdata[8] = running[acc_port];
-        reg_rdata[9] = hold[acc_port];
-        reg_rdata[10] = step_pending[acc_port];
-        reg_rdata[23:16] = gates_now[acc_port];
-      end
-      REG_OPER_BASE_LO: reg_rdata = base_q[acc_port][oper_bank[acc_port]][31:0];
-      REG_OPER_BASE_HI: reg_rdata = base_q[acc_port][oper_bank[acc_port]][63:32];
-      REG_OPER_CYCLE: reg_rdata = cycle_q[acc_port][oper_bank[acc_port]];
-      REG_OPER_LENGTH: reg_rdata[GATE_LEN_W-1:0] = length_q[acc_port][oper_bank[acc_port]];
-      REG_CHANGE_TIME_LO: reg_rdata = change_time[acc_port][31:0];
-      REG_CHANGE_TIME_HI: reg_rdata = change_time[acc_port][63:32];
-      REG_HOLD_ADVANCE: reg_rdata = hold_advance_q[acc_port];
-      REG_HOLD_BYTES: reg_rdata[GATE_HOLD_BYTES_W-1:0] = hold_bytes_q[acc_port];
-      REG_RATE: reg_rdata[GATE_RATE_W-1:0] = rate_q[acc_port];
-      REG_ALLOWANCE: reg_rdata[GATE_BYTES_W-1:0] = allowance_q[acc_port];
-      REG_GATE_OVERRUNS: reg_rdata = overruns_q[acc_port];
-      REG_SHORT_GATES: reg_rdata[NUM_PRIOS-1:0] = short_gates[acc_port];
-      REG_GATE_EVENTS: reg_rdata[3:0] = events_q[acc_port];
-      default: reg_rdata = '0;
-    endcase
-  end
-
-  assign old_word = reg_rdata;
-  assign new_word = merge(old_word, acc_wdata_q, acc_strb_q);
-
-  // plain register writes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q       <= '0;
-      admin_gates_q  <= '1;
-      base_q         <= '0;
-      cycle_q        <= '0;
-      length_q       <= '0;
-      hold_advance_q <= '0;
-      hold_bytes_q   <= '0;
-      allowance_q    <= '0;
-      for (int p = 0; p < int'(NUM_PORTS); p++) begin
-        rate_q[p] <= (p < int'(NUM_RU)) ? GATE_RATE_RU_RESET : GATE_RATE_DU_RESET;
-      end
-    end else if (do_write && !acc_in_list) begin
-      case (acc_word)
-        REG_CTRL: begin
-          enable_q[acc_port] <= new_word[0];
-          admin_gates_q[acc_port] <= new_word[15:8];
-        end
-        REG_ADMIN_BASE_LO: base_q[acc_port][admin_bank][31:0] <= new_word;
-        REG_ADMIN_BASE_HI: base_q[acc_port][admin_bank][63:32] <= new_word;
-        REG_ADMIN_CYCLE: cycle_q[acc_port][admin_bank] <= new_word;
-        REG_ADMIN_LENGTH: length_q[acc_port][admin_bank] <= new_word[GATE_LEN_W-1:0];
-        REG_HOLD_ADVANCE: hold_advance_q[acc_port] <= new_word;
-        REG_HOLD_BYTES: hold_bytes_q[acc_port] <= new_word[GATE_HOLD_BYTES_W-1:0];
-        REG_RATE: rate_q[acc_port] <= new_word[GATE_RATE_W-1:0];
-        REG_ALLOWANCE: allowance_q[acc_port] <= new_word[GATE_BYTES_W-1:0];
-        default: ;
-      endcase
-    end
-  end
-
-  // Each byte lane of an interval keeps a flag of its own contribution to 64 or more, so that a
-  // write with partial strobes keeps the check exact and a change is checked at once.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      long_q <= '0;
-    end else if (do_write && acc_in_list && acc_interval) begin
-      for (int lane = 0; lane < int'(LANES); lane++) begin
-        if (acc_strb_q[lane]) begin
-          long_q[acc_port][admin_bank][acc_entry][lane] <= (lane == 0) ?
-              (acc_wdata_q[7:6] != '0) : (acc_wdata_q[8*lane+:8] != '0);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < int'(NUM_PORTS); p++) begin
-      for (int b = 0; b < 2; b++) begin
-        for (int i = 0; i < int'(GATE_ENTRIES); i++) begin
-          short_q[p][b][i] = (long_q[p][b][i] == '0);
-        end
-      end
-    end
-  end
-
-  // change requests
-  lub_gate_status_e change_code;
-  logic change_accept;
-  logic [GATE_ENTRIES-1:0] length_mask;
-
-  always_comb begin
-    length_mask = '0;
-    for (int i = 0; i < int'(GATE_ENTRIES); i++) begin
-      length_mask[i] = (i < int'(length_q[acc_port][admin_bank]));
-    end
-  end
-
-  always_comb begin
-    if (pending[acc_port] || step_pending[acc_port]) begin
-      change_code = GATE_CHG_REFUSED_PENDING;
-    end else if (!enable_q[acc_port]) begin
-      change_code = GATE_CHG_REFUSED_DISABLED;
-    end else if (length_q[acc_port][admin_bank] == '0
-                 || 32'(length_q[acc_port][admin_bank]) > GATE_ENTRIES) begin
-      change_code = GATE_CHG_REFUSED_LENGTH;
-    end else if ((short_q[acc_port][admin_bank] & length_mask) != '0) begin
-      change_code = GATE_CHG_REFUSED_INTERVAL;
-    end else if (cycle_q[acc_port][admin_bank] < GATE_NS_W'(GATE_MIN_NS)) begin
-      change_code = GATE_CHG_REFUSED_CYCLE;
-    end else begin
-      change_code = GATE_CHG_PENDING;
-    end
-  end
-
-  assign change_accept = change_req && change_code == GATE_CHG_PENDING;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      code_q <= {NUM_PORTS{GATE_CHG_NONE}};
-    end else begin
-      for (int p = 0; p < int'(NUM_PORTS); p++) begin
-        if (change_req && acc_port == PORT_W'(p)) begin
-          code_q[p] <= change_code;
-        end else if (change_done[p]) begin
-          code_q[p] <= GATE_CHG_DONE;
-        end
-      end
-    end
-  end
-
-  // events and overruns; an event in the cycle of a clear is kept
-  logic [NUM_PORTS-1:0][3:0] event_set;
-
-  always_comb begin
-    for (int p = 0; p < int'(NUM_PORTS); p++) begin
-      event_set[p] = '0;
-      event_set[p][EVENT_CHANGED] = changed[p];
-      event_set[p][EVENT_REFUSED] = change_req && acc_port == PORT_W'(p)
-          && change_code != GATE_CHG_PENDING;
-      event_set[p][EVENT_STEP] = stepped[p];
-      event_set[p][EVENT_OVERRUN] = overrun_i[p];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_q   <= '0;
-      overruns_q <= '0;
-      event_o    <= '0;
-    end else begin
-      event_o <= '0;
-      for (int p = 0; p < int'(NUM_PORTS); p++) begin
-        logic [3:0] clear;
-        logic clear_count;
-        clear = (do_write && !acc_in_list && acc_word == REG_GATE_EVENTS
-                 && acc_port == PORT_W'(p) && acc_strb_q[0]) ? acc_wdata_q[3:0] : '0;
-        clear_count = do_write && !acc_in_list && acc_word == REG_GATE_OVERRUNS
-            && acc_port == PORT_W'(p);
-        events_q[p] <= (events_q[p] & ~clear) | event_set[p];
-        event_o <= event_o | event_set[p];
-        if (clear_count) begin
-          overruns_q[p] <= '0;
-        end else if (overrun_i[p]) begin
-          overruns_q[p] <= overruns_q[p] + 1'b1;
-        end
-      end
-    end
-  end
-
   // list writes, byte lanes of the interval and the gate and operation fields apart
-  assign list_wr_addr = init_q ? init_addr_q : list_addr(acc_port, admin_bank, acc_entry);
-  assign interval_wr_data = init_q ? '0 : acc_wdata_q;
-  assign gates_wr_data = init_q ? '0 : acc_wdata_q[7:0];
-  assign op_wr_data = init_q ? '0 : acc_wdata_q[9:8];
-  assign gates_wr_en = init_q || (do_write && acc_in_list && !acc_interval && acc_strb_q[0]);
-  assign op_wr_en = init_q || (do_write && acc_in_list && !acc_interval && acc_strb_q[1]);
+  assign list_wr_addr = init_q ? init_addr_q : list_addr(reg_list_port, reg_list_bank, reg_list_entry);
+  assign interval_wr_data = init_q ? '0 : reg_list_data;
+  assign gates_wr_data = init_q ? '0 : reg_list_data[7:0];
+  assign op_wr_data = init_q ? '0 : reg_list_data[9:8];
+  assign gates_wr_en = init_q || (reg_list_write && !reg_list_interval && reg_list_strb[0]);
+  assign op_wr_en = init_q || (reg_list_write && !reg_list_interval && reg_list_strb[1]);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign interval_wr_lane[lane] = init_q
-        || (do_write && acc_in_list && acc_interval && acc_strb_q[lane]);
+        || (reg_list_write && reg_list_interval && reg_list_strb[lane]);
 
     lub_ram_1r1w #(
         .DEPTH(LIST_DEPTH),
@@ -476,7 +202,6 @@ module lub_gate
       .rd_addr_i(list_rd_addr),
       .rd_data_o(op_rd_data)
   );
-
 
   // time of day, one sample a cycle
   logic tod_valid_q;
@@ -535,7 +260,6 @@ module lub_gate
   logic [NUM_PORTS-1:0] pass_bank;
   logic [NUM_PORTS-1:0] pass_gnt;
   logic [NUM_PORTS-1:0] pass_done;
-  lub_gate_entry_t list_word;
   lub_gate_result_t result_word;
   lub_gate_summary_t pass_summary;
   logic pass_done_bank;
@@ -552,18 +276,18 @@ module lub_gate
         .now_i           (tod_q),
         .delta_i         (tod_delta),
         .step_i          (tod_step),
-        .enable_i        (enable_q[p]),
-        .admin_gates_i   (admin_gates_q[p]),
+        .enable_i        (enable[p]),
+        .admin_gates_i   (admin_gates[p]),
         .active_i        (port_cfg_i[p].preempt_active),
         .wire_overhead_i (port_cfg_i[p].wire_overhead),
-        .hold_advance_i  (hold_advance_q[p]),
-        .hold_bytes_i    (hold_bytes_q[p]),
-        .rate_i          (rate_q[p]),
-        .allowance_i     (allowance_q[p]),
-        .change_i        (change_accept && acc_port == PORT_W'(p)),
-        .base_i          (base_q[p]),
-        .cycle_i         (cycle_q[p]),
-        .length_i        (length_q[p]),
+        .hold_advance_i  (hold_advance[p]),
+        .hold_bytes_i    (hold_bytes[p]),
+        .rate_i          (rate[p]),
+        .allowance_i     (allowance[p]),
+        .change_i        (change[p]),
+        .base_i          (base[p]),
+        .cycle_i         (cycle[p]),
+        .length_i        (length[p]),
         .oper_bank_o     (oper_bank[p]),
         .pending_o       (pending[p]),
         .step_pending_o  (step_pending[p]),
@@ -601,8 +325,7 @@ module lub_gate
         .hold_o          (hold_o[p])
     );
 
-    assign hold[p] = hold_o[p];
-    assign stepped[p] = tod_step && enable_q[p];
+    assign stepped[p] = tod_step && enable[p];
   end
 
   // remainder unit, change times ahead of wire times
@@ -691,11 +414,11 @@ module lub_gate
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (pass_start),
-      .length_i       (length_q[pass_pick][pass_bank[pass_pick]]),
-      .cycle_i        (cycle_q[pass_pick][pass_bank[pass_pick]]),
-      .rate_i         (rate_q[pass_pick]),
+      .length_i       (length[pass_pick][pass_bank[pass_pick]]),
+      .cycle_i        (cycle[pass_pick][pass_bank[pass_pick]]),
+      .rate_i         (rate[pass_pick]),
       .wire_overhead_i(port_cfg_i[pass_pick].wire_overhead),
-      .allowance_i    (allowance_q[pass_pick]),
+      .allowance_i    (allowance[pass_pick]),
       .idle_o         (pass_idle),
       .rd_req_o       (pass_rd_req),
       .rd_entry_o     (pass_rd_entry),
@@ -736,7 +459,7 @@ module lub_gate
   ) u_fetch_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (fetch_req & {NUM_PORTS{!do_list_read}}),
+      .req_i      (fetch_req & {NUM_PORTS{!reg_list_read}}),
       .advance_i  (fetch_go),
       .gnt_o      (fetch_gnt),
       .gnt_idx_o  (fetch_pick),
@@ -744,11 +467,11 @@ module lub_gate
   );
 
   assign fetch_any = (fetch_req != '0);
-  assign pass_rd_gnt = pass_rd_req && !do_list_read && !fetch_any;
+  assign pass_rd_gnt = pass_rd_req && !reg_list_read && !fetch_any;
 
   always_comb begin
-    if (do_list_read) begin
-      list_rd_addr = list_addr(acc_port, admin_bank, acc_entry);
+    if (reg_list_read) begin
+      list_rd_addr = list_addr(reg_list_port, reg_list_bank, reg_list_entry);
     end else if (fetch_go) begin
       list_rd_addr = list_addr(PORT_W'(fetch_pick), fetch_bank[fetch_pick],
                                fetch_entry[fetch_pick]);
@@ -757,7 +480,7 @@ module lub_gate
     end
   end
 
-  assign list_rd_en = do_list_read || fetch_go || pass_rd_gnt;
+  assign list_rd_en = reg_list_read || fetch_go || pass_rd_gnt;
   assign list_word.op = lub_gate_op_e'(op_rd_data);
   assign list_word.gates = gates_rd_data;
   assign list_word.interval = interval_rd_data;
@@ -786,54 +509,9 @@ module lub_gate
       .rd_data_o(result_word)
   );
 
-  `LUB_ASSERT(OneReader, $onehot0({do_list_read, fetch_go, pass_rd_gnt}))
+  `LUB_ASSERT(OneReader, $onehot0({reg_list_read, fetch_go, pass_rd_gnt}))
   `LUB_ASSERT(PassOwnerSteady, (!pass_idle && $past(!pass_idle)) |-> $stable(pass_owner_q))
 
-  // response
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_read_q     <= 1'b0;
-      list_interval_q <= 1'b0;
-      rsp_valid_q     <= 1'b0;
-      rsp_err_q       <= 1'b0;
-      rsp_rdata_q     <= '0;
-    end else begin
-      list_read_q <= do_list_read;
-      list_interval_q <= acc_interval;
-      rsp_valid_q <= (acc_valid_q && !do_list_read) || list_read_q;
-      if (list_read_q) begin
-        rsp_err_q   <= 1'b0;
-        rsp_rdata_q <= list_interval_q ? interval_rd_data : {22'd0, op_rd_data, gates_rd_data};
-      end else if (acc_valid_q) begin
-        rsp_err_q   <= acc_err;
-        rsp_rdata_q <= (acc_err || acc_write_q) ? '0 : reg_rdata;
-      end
-    end
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_rdata_o = rsp_rdata_q;
-  assign rsp_err_o   = rsp_err_q;
-
-  // window handshake
-  logic busy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= 1'b0;
-    end else if (req_i.valid) begin
-      busy_q <= 1'b1;
-    end else if (rsp_valid_o) begin
-      busy_q <= 1'b0;
-    end
-  end
-
-  `LUB_ASSUME(OneAccessAtATime, req_i.valid |-> !busy_q)
-  `LUB_ASSERT(ResponseToRequest, rsp_valid_o |-> busy_q)
-  `LUB_ASSERT(ResponseInTime, req_i.valid |-> ##[1:4] rsp_valid_o)
-  `LUB_ASSERT(ErrorReadsZero, (rsp_valid_o && rsp_err_o) |-> rsp_rdata_o == '0)
-  `LUB_ASSERT_KNOWN(ResponseKnown, {rsp_valid_o, init_done_o, event_o})
-  `LUB_ASSERT_KNOWN(ViewKnown, {view_o, hold_o})
-  `LUB_ASSERT(HoldOnlyActive, (hold_o & ~enable_q) == '0)
+  `LUB_ASSERT_KNOWN(OutputsKnown, {init_done_o, view_o, hold_o, event_o})
 
 endmodule
