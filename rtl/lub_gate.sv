@@ -5,24 +5,24 @@ module lub_gate
 #(
     parameter bit PREEMPT_EN = 1'b1
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    output logic                                  init_done_o,
-    input  logic           [         TOD_W-1:0]   tod_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    output logic                            init_done_o,
+    input  logic           [     TOD_W-1:0] tod_i,
     // the shaper, flow and mask fields are not read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lub_port_cfg_t  [     NUM_PORTS-1:0]   port_cfg_i,
+    input  lub_port_cfg_t  [ NUM_PORTS-1:0] port_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // register window
-    input  lub_gate_req_t                         req_i,
-    output logic                                  rsp_valid_o,
-    output logic           [    APB_DATA_W-1:0]   rsp_rdata_o,
-    output logic                                  rsp_err_o,
+    input  lub_gate_req_t                   req_i,
+    output logic                            rsp_valid_o,
+    output logic           [APB_DATA_W-1:0] rsp_rdata_o,
+    output logic                            rsp_err_o,
     // egress ports
-    output lub_gate_view_t [     NUM_PORTS-1:0]   view_o,
-    output logic           [     NUM_PORTS-1:0]   hold_o,
-    input  logic           [     NUM_PORTS-1:0]   overrun_i,
-    output logic           [               3:0]   event_o
+    output lub_gate_view_t [ NUM_PORTS-1:0] view_o,
+    output logic           [ NUM_PORTS-1:0] hold_o,
+    input  logic           [ NUM_PORTS-1:0] overrun_i,
+    output logic           [           3:0] event_o
 );
 
   localparam int unsigned LIST_DEPTH = NUM_PORTS * 2 * GATE_ENTRIES;
@@ -149,7 +149,9 @@ module lub_gate
   assign init_done_o = !init_q && (wire_ready == '1);
 
   // list writes, byte lanes of the interval and the gate and operation fields apart
-  assign list_wr_addr = init_q ? init_addr_q : list_addr(reg_list_port, reg_list_bank, reg_list_entry);
+  assign list_wr_addr = init_q ? init_addr_q : list_addr(
+      reg_list_port, reg_list_bank, reg_list_entry
+  );
   assign interval_wr_data = init_q ? '0 : reg_list_data;
   assign gates_wr_data = init_q ? '0 : reg_list_data[7:0];
   assign op_wr_data = init_q ? '0 : reg_list_data[9:8];
@@ -245,7 +247,7 @@ module lub_gate
   // port schedules
   logic [NUM_PORTS-1:0] rem_req;
   logic [NUM_PORTS-1:0] rem_wire;
-  logic [NUM_PORTS-1:0][TOD_W-1:0] rem_first;
+  logic [NUM_PORTS-1:0][TOD_W-1:0] rem_value;
   logic [NUM_PORTS-1:0][TOD_W-1:0] rem_base;
   logic [NUM_PORTS-1:0][GATE_NS_W-1:0] rem_divisor;
   logic [NUM_PORTS-1:0] rem_gnt;
@@ -302,7 +304,7 @@ module lub_gate
         .change_done_o   (change_done[p]),
         .rem_req_o       (rem_req[p]),
         .rem_wire_o      (rem_wire[p]),
-        .rem_first_o     (rem_first[p]),
+        .rem_value_o     (rem_value[p]),
         .rem_base_o      (rem_base[p]),
         .rem_divisor_o   (rem_divisor[p]),
         .rem_gnt_i       (rem_gnt[p]),
@@ -359,7 +361,7 @@ module lub_gate
       .rst_ni   (rst_ni),
       .start_i  (rem_start),
       .wire_i   (rem_wire[rem_pick]),
-      .first_i  (rem_first[rem_pick]),
+      .value_i  (rem_value[rem_pick]),
       .base_i   (rem_base[rem_pick]),
       .divisor_i(rem_divisor[rem_pick]),
       .idle_o   (rem_idle),
@@ -466,15 +468,15 @@ module lub_gate
       .gnt_valid_o(fetch_go)
   );
 
-  assign fetch_any = (fetch_req != '0);
+  assign fetch_any   = (fetch_req != '0);
   assign pass_rd_gnt = pass_rd_req && !reg_list_read && !fetch_any;
 
   always_comb begin
     if (reg_list_read) begin
       list_rd_addr = list_addr(reg_list_port, reg_list_bank, reg_list_entry);
     end else if (fetch_go) begin
-      list_rd_addr = list_addr(PORT_W'(fetch_pick), fetch_bank[fetch_pick],
-                               fetch_entry[fetch_pick]);
+      list_rd_addr =
+          list_addr(PORT_W'(fetch_pick), fetch_bank[fetch_pick], fetch_entry[fetch_pick]);
     end else begin
       list_rd_addr = list_addr(PORT_W'(pass_owner_q), pass_owner_bank_q, pass_rd_entry);
     end
@@ -491,8 +493,9 @@ module lub_gate
   lub_gate_result_t result_wr_data;
 
   assign result_wr_en = init_q || pass_wr_en;
-  assign result_wr_addr = init_q ? init_addr_q :
-      list_addr(PORT_W'(pass_owner_q), pass_owner_bank_q, pass_wr_entry);
+  assign result_wr_addr = init_q ? init_addr_q : list_addr(
+      PORT_W'(pass_owner_q), pass_owner_bank_q, pass_wr_entry
+  );
   assign result_wr_data = init_q ? '0 : pass_wr_data;
 
   lub_ram_1r1w #(

@@ -3,27 +3,27 @@
 module lub_gate_pass
   import lub_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // job, taken while idle
-    input  logic                                start_i,
-    input  logic              [ GATE_LEN_W-1:0] length_i,
-    input  logic              [  GATE_NS_W-1:0] cycle_i,
-    input  logic              [GATE_RATE_W-1:0] rate_i,
-    input  logic              [            7:0] wire_overhead_i,
+    input  logic                                 start_i,
+    input  logic              [  GATE_LEN_W-1:0] length_i,
+    input  logic              [   GATE_NS_W-1:0] cycle_i,
+    input  logic              [ GATE_RATE_W-1:0] rate_i,
+    input  logic              [             7:0] wire_overhead_i,
     input  logic              [GATE_BYTES_W-1:0] allowance_i,
-    output logic                                idle_o,
+    output logic                                 idle_o,
     // list reads, the word the cycle after the grant
-    output logic                                rd_req_o,
+    output logic                                 rd_req_o,
     output logic              [GATE_ENTRY_W-1:0] rd_entry_o,
-    input  logic                                rd_gnt_i,
-    input  lub_gate_entry_t                     rd_data_i,
+    input  logic                                 rd_gnt_i,
+    input  lub_gate_entry_t                      rd_data_i,
     // results
-    output logic                                wr_en_o,
+    output logic                                 wr_en_o,
     output logic              [GATE_ENTRY_W-1:0] wr_entry_o,
-    output lub_gate_result_t                    wr_data_o,
-    output logic                                done_o,
-    output lub_gate_summary_t                   summary_o
+    output lub_gate_result_t                     wr_data_o,
+    output logic                                 done_o,
+    output lub_gate_summary_t                    summary_o
 );
 
   localparam logic [GATE_NS_W-1:0] NS_MAX = '1;
@@ -60,8 +60,7 @@ module lub_gate_pass
     logic [GATE_NS_W-1:0] to_rise;
   } chain_t;
 
-  function automatic logic [GATE_NS_W-1:0] add_ns(logic [GATE_NS_W-1:0] a,
-                                                  logic [GATE_NS_W-1:0] b);
+  function automatic logic [GATE_NS_W-1:0] add_ns(logic [GATE_NS_W-1:0] a, logic [GATE_NS_W-1:0] b);
     logic [GATE_NS_W:0] sum;
     sum = {1'b0, a} + {1'b0, b};
     return sum[GATE_NS_W] ? NS_MAX : sum[GATE_NS_W-1:0];
@@ -141,65 +140,65 @@ module lub_gate_pass
   logic done_q;
 
   // load: offsets in the first stage, spans and hold states in the second
-  assign rd_req_o = (state_q == PASS_LOAD) && (req_index_q < length_q);
+  assign rd_req_o   = (state_q == PASS_LOAD) && (req_index_q < length_q);
   assign rd_entry_o = GATE_ENTRY_W'(req_index_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= PASS_IDLE;
-      length_q      <= '0;
-      cycle_q       <= '0;
-      rate_q        <= '0;
-      short_limit_q <= '0;
-      req_index_q   <= '0;
-      got_index_q   <= '0;
-      back_q        <= 1'b0;
-      back2_q       <= 1'b0;
-      word_q        <= '0;
-      word_index_q  <= '0;
-      offset_q      <= '0;
-      start_q       <= '0;
-      gates_q       <= '0;
-      hold_op_q     <= '0;
-      release_op_q  <= '0;
-      span_q        <= '0;
-      seen_q        <= '0;
-      last_q        <= '0;
-      seen_run_q    <= 1'b0;
-      last_run_q    <= 1'b0;
-      running_q     <= '0;
-      end_state_q   <= 1'b0;
-      lap_q         <= '0;
-      index_q       <= '0;
-      succ_q        <= '0;
-      succ_span_q   <= '0;
-      succ_gates_q  <= '0;
+      state_q        <= PASS_IDLE;
+      length_q       <= '0;
+      cycle_q        <= '0;
+      rate_q         <= '0;
+      short_limit_q  <= '0;
+      req_index_q    <= '0;
+      got_index_q    <= '0;
+      back_q         <= 1'b0;
+      back2_q        <= 1'b0;
+      word_q         <= '0;
+      word_index_q   <= '0;
+      offset_q       <= '0;
+      start_q        <= '0;
+      gates_q        <= '0;
+      hold_op_q      <= '0;
+      release_op_q   <= '0;
+      span_q         <= '0;
+      seen_q         <= '0;
+      last_q         <= '0;
+      seen_run_q     <= 1'b0;
+      last_run_q     <= 1'b0;
+      running_q      <= '0;
+      end_state_q    <= 1'b0;
+      lap_q          <= '0;
+      index_q        <= '0;
+      succ_q         <= '0;
+      succ_span_q    <= '0;
+      succ_gates_q   <= '0;
       succ_hold_op_q <= 1'b0;
       succ_release_q <= 1'b0;
-      succ_state_q  <= 1'b0;
-      chain_q       <= '0;
-      longest_q     <= '0;
-      start_run_q   <= '0;
-      first_rise_q  <= '0;
-      tail_phase_q  <= 1'b0;
+      succ_state_q   <= 1'b0;
+      chain_q        <= '0;
+      longest_q      <= '0;
+      start_run_q    <= '0;
+      first_rise_q   <= '0;
+      tail_phase_q   <= 1'b0;
     end else begin
       back_q  <= rd_req_o && rd_gnt_i;
       back2_q <= back_q;
       case (state_q)
         PASS_IDLE: begin
           if (start_i) begin
-            length_q      <= length_i;
-            cycle_q       <= cycle_i;
-            rate_q        <= (rate_i == '0) ? GATE_RATE_W'(1) : rate_i;
+            length_q <= length_i;
+            cycle_q <= cycle_i;
+            rate_q <= (rate_i == '0) ? GATE_RATE_W'(1) : rate_i;
             short_limit_q <= SHORT_W'(MAX_FRAME_BYTES) + SHORT_W'(wire_overhead_i)
                 + SHORT_W'(allowance_i);
-            req_index_q   <= '0;
-            got_index_q   <= '0;
-            offset_q      <= '0;
-            running_q     <= '0;
-            seen_run_q    <= 1'b0;
-            last_run_q    <= 1'b0;
-            state_q       <= PASS_LOAD;
+            req_index_q <= '0;
+            got_index_q <= '0;
+            offset_q <= '0;
+            running_q <= '0;
+            seen_run_q <= 1'b0;
+            last_run_q <= 1'b0;
+            state_q <= PASS_LOAD;
           end
         end
 
@@ -208,12 +207,12 @@ module lub_gate_pass
             req_index_q <= req_index_q + 1'b1;
           end
           if (back_q) begin
-            word_q       <= rd_data_i;
+            word_q <= rd_data_i;
             word_index_q <= GATE_ENTRY_W'(got_index_q);
-            start_q      <= offset_q;
+            start_q <= offset_q;
             offset_q     <= (offset_q[GATE_NS_W] || offset_q[GATE_NS_W-1:0] >= cycle_q) ? offset_q
                 : {1'b0, offset_q[GATE_NS_W-1:0]} + {1'b0, rd_data_i.interval};
-            got_index_q  <= got_index_q + 1'b1;
+            got_index_q <= got_index_q + 1'b1;
           end
           if (back2_q) begin
             // an entry that starts at or after the cycle's end is cut
@@ -230,8 +229,7 @@ module lub_gate_pass
                   || word_q.op == GATE_OP_RELEASE;
               last_q[word_index_q] <= (word_q.op == GATE_OP_HOLD) ? 1'b1 :
                   (word_q.op == GATE_OP_RELEASE) ? 1'b0 : last_run_q;
-              seen_run_q <= seen_run_q || word_q.op == GATE_OP_HOLD
-                  || word_q.op == GATE_OP_RELEASE;
+              seen_run_q <= seen_run_q || word_q.op == GATE_OP_HOLD || word_q.op == GATE_OP_RELEASE;
               last_run_q <= (word_q.op == GATE_OP_HOLD) ? 1'b1 :
                   (word_q.op == GATE_OP_RELEASE) ? 1'b0 : last_run_q;
               running_q <= GATE_LEN_W'(word_index_q) + 1'b1;
@@ -314,12 +312,12 @@ module lub_gate_pass
 
       // a new job starts its laps from the virtual successor of the last entry
       if (state_q == PASS_IDLE && start_i) begin
-        lap_q       <= '0;
-        succ_q      <= '0;
-        longest_q   <= '0;
-        start_run_q <= '0;
-        chain_q     <= '0;
-        chain_q.run <= {NUM_PRIOS{NS_MAX}};
+        lap_q           <= '0;
+        succ_q          <= '0;
+        longest_q       <= '0;
+        start_run_q     <= '0;
+        chain_q         <= '0;
+        chain_q.run     <= {NUM_PRIOS{NS_MAX}};
         chain_q.to_rise <= NS_MAX;
       end
       if (state_q == PASS_LOAD && back2_q && GATE_LEN_W'(word_index_q) + 1'b1 == length_q) begin
@@ -479,8 +477,8 @@ module lub_gate_pass
   assign summary_o = summary_q;
 
   `LUB_ASSERT(StartWhenIdle, start_i |-> idle_o)
-  `LUB_ASSERT(LengthInRange, (state_q == PASS_LOAD) |-> (length_q != '0
-                                                        && 32'(length_q) <= GATE_ENTRIES))
+  `LUB_ASSERT(LengthInRange,
+              (state_q == PASS_LOAD) |-> (length_q != '0 && 32'(length_q) <= GATE_ENTRIES))
   `LUB_ASSERT(SomeEntryRuns, (state_q == PASS_LAP) |-> running_q != '0)
   `LUB_ASSERT(IndexBelowRunning, (state_q == PASS_LAP) |-> GATE_LEN_W'(index_q) < running_q)
   `LUB_ASSERT(RunningNotAboveLength, running_q <= length_q)

@@ -6,66 +6,66 @@ module lub_gate_port
     parameter bit          PREEMPT_EN = 1'b1,
     parameter int unsigned FIFO_BYTES = 2 * CELL_BYTES
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
     // time of day: the raw sample, the sample of this cycle's move and the move itself
-    input  logic              [        TOD_W-1:0]   tod_i,
-    input  logic              [        TOD_W-1:0]   now_i,
-    input  logic              [              6:0]   delta_i,
-    input  logic                                    step_i,
+    input  logic              [            TOD_W-1:0]                 tod_i,
+    input  logic              [            TOD_W-1:0]                 now_i,
+    input  logic              [                  6:0]                 delta_i,
+    input  logic                                                      step_i,
     // registers
-    input  logic                                    enable_i,
-    input  logic              [    NUM_PRIOS-1:0]   admin_gates_i,
-    input  logic                                    active_i,
-    input  logic              [              7:0]   wire_overhead_i,
-    input  logic              [    GATE_NS_W-1:0]   hold_advance_i,
-    input  logic              [GATE_HOLD_BYTES_W-1:0] hold_bytes_i,
-    input  logic              [  GATE_RATE_W-1:0]   rate_i,
-    input  logic              [ GATE_BYTES_W-1:0]   allowance_i,
-    input  logic                                    change_i,
-    input  logic              [              1:0][TOD_W-1:0] base_i,
-    input  logic              [              1:0][GATE_NS_W-1:0] cycle_i,
-    input  logic              [              1:0][GATE_LEN_W-1:0] length_i,
+    input  logic                                                      enable_i,
+    input  logic              [        NUM_PRIOS-1:0]                 admin_gates_i,
+    input  logic                                                      active_i,
+    input  logic              [                  7:0]                 wire_overhead_i,
+    input  logic              [        GATE_NS_W-1:0]                 hold_advance_i,
+    input  logic              [GATE_HOLD_BYTES_W-1:0]                 hold_bytes_i,
+    input  logic              [      GATE_RATE_W-1:0]                 rate_i,
+    input  logic              [     GATE_BYTES_W-1:0]                 allowance_i,
+    input  logic                                                      change_i,
+    input  logic              [                  1:0][     TOD_W-1:0] base_i,
+    input  logic              [                  1:0][ GATE_NS_W-1:0] cycle_i,
+    input  logic              [                  1:0][GATE_LEN_W-1:0] length_i,
     // state for the registers
-    output logic                                    oper_bank_o,
-    output logic                                    pending_o,
-    output logic                                    step_pending_o,
-    output logic                                    time_known_o,
-    output logic                                    running_o,
-    output logic              [ GATE_ENTRY_W-1:0]   entry_o,
-    output logic              [    NUM_PRIOS-1:0]   gates_o,
-    output logic              [        TOD_W-1:0]   change_time_o,
-    output logic              [    NUM_PRIOS-1:0]   short_gates_o,
-    output logic                                    changed_o,
-    output logic                                    wire_ready_o,
-    output logic                                    change_done_o,
+    output logic                                                      oper_bank_o,
+    output logic                                                      pending_o,
+    output logic                                                      step_pending_o,
+    output logic                                                      time_known_o,
+    output logic                                                      running_o,
+    output logic              [     GATE_ENTRY_W-1:0]                 entry_o,
+    output logic              [        NUM_PRIOS-1:0]                 gates_o,
+    output logic              [            TOD_W-1:0]                 change_time_o,
+    output logic              [        NUM_PRIOS-1:0]                 short_gates_o,
+    output logic                                                      changed_o,
+    output logic                                                      wire_ready_o,
+    output logic                                                      change_done_o,
     // remainder unit
-    output logic                                    rem_req_o,
-    output logic                                    rem_wire_o,
-    output logic              [        TOD_W-1:0]   rem_first_o,
-    output logic              [        TOD_W-1:0]   rem_base_o,
-    output logic              [    GATE_NS_W-1:0]   rem_divisor_o,
-    input  logic                                    rem_gnt_i,
-    input  logic                                    rem_done_i,
-    input  logic              [        TOD_W-1:0]   rem_result_i,
+    output logic                                                      rem_req_o,
+    output logic                                                      rem_wire_o,
+    output logic              [            TOD_W-1:0]                 rem_value_o,
+    output logic              [            TOD_W-1:0]                 rem_base_o,
+    output logic              [        GATE_NS_W-1:0]                 rem_divisor_o,
+    input  logic                                                      rem_gnt_i,
+    input  logic                                                      rem_done_i,
+    input  logic              [            TOD_W-1:0]                 rem_result_i,
     // list and result reads
-    output logic                                    fetch_req_o,
-    output logic                                    fetch_bank_o,
-    output logic              [ GATE_ENTRY_W-1:0]   fetch_entry_o,
-    input  logic                                    fetch_gnt_i,
-    input  lub_gate_entry_t                         fetch_entry_i,
-    input  lub_gate_result_t                        fetch_result_i,
+    output logic                                                      fetch_req_o,
+    output logic                                                      fetch_bank_o,
+    output logic              [     GATE_ENTRY_W-1:0]                 fetch_entry_o,
+    input  logic                                                      fetch_gnt_i,
+    input  lub_gate_entry_t                                           fetch_entry_i,
+    input  lub_gate_result_t                                          fetch_result_i,
     // pass
-    output logic                                    pass_req_o,
-    output logic                                    pass_urgent_o,
-    output logic                                    pass_bank_o,
-    input  logic                                    pass_gnt_i,
-    input  logic                                    pass_done_i,
-    input  logic                                    pass_done_bank_i,
-    input  lub_gate_summary_t                       pass_summary_i,
+    output logic                                                      pass_req_o,
+    output logic                                                      pass_urgent_o,
+    output logic                                                      pass_bank_o,
+    input  logic                                                      pass_gnt_i,
+    input  logic                                                      pass_done_i,
+    input  logic                                                      pass_done_bank_i,
+    input  lub_gate_summary_t                                         pass_summary_i,
     // transmit unit and MAC
-    output lub_gate_view_t                          view_o,
-    output logic                                    hold_o
+    output lub_gate_view_t                                            view_o,
+    output logic                                                      hold_o
 );
 
   localparam int unsigned HALF_W = TOD_W / 2;
@@ -86,98 +86,99 @@ module lub_gate_port
 
   typedef enum logic [1:0] {
     FETCH_NEXT,
-    FETCH_FIRST,
+    FETCH_START,
     FETCH_CURRENT
   } fetch_kind_e;
 
   // schedule
-  logic                                   running_q;
-  logic                                   oper_bank_q;
-  logic      [ GATE_ENTRY_W-1:0]          entry_q;
-  logic      [    GATE_NS_W-1:0]          left_cycle_q;
-  logic      [    GATE_NS_W-1:0]          left_next_q;
-  logic                                   has_next_q;
-  lub_gate_entry_t                        current_q;
-  lub_gate_result_t                       current_result_q;
-  logic                                   current_ok_q;
-  lub_gate_entry_t                        next_q;
-  lub_gate_result_t                       next_result_q;
-  logic                                   next_ok_q;
-  lub_gate_entry_t   [              1:0]  first_q;
-  lub_gate_result_t  [              1:0]  first_result_q;
-  logic              [              1:0]  first_ok_q;
-  lub_gate_summary_t [              1:0]  summary_q;
-  logic              [              1:0]  summary_ok_q;
-  logic                                   hold_state_q;
+  logic                                 running_q;
+  logic                                 oper_bank_q;
+  logic              [GATE_ENTRY_W-1:0] entry_q;
+  logic              [   GATE_NS_W-1:0] left_cycle_q;
+  logic              [   GATE_NS_W-1:0] left_next_q;
+  logic                                 has_next_q;
+  lub_gate_entry_t                      current_q;
+  lub_gate_result_t                     current_result_q;
+  logic                                 current_ok_q;
+  lub_gate_entry_t                      next_q;
+  lub_gate_result_t                     next_result_q;
+  logic                                 next_ok_q;
+  lub_gate_entry_t   [             1:0] start_q;
+  lub_gate_result_t  [             1:0] start_result_q;
+  logic              [             1:0] start_ok_q;
+  lub_gate_summary_t [             1:0] summary_q;
+  logic              [             1:0] summary_ok_q;
+  logic                                 hold_state_q;
 
   // changes and restarts
-  logic                                   pending_q;
-  logic                                   restart_q;
-  logic                                   frozen_q;
-  logic                                   known_q;
-  logic                                   cut_valid_q;
-  logic      [              1:0]          cut_settle_q;
-  logic      [        TOD_W-1:0]          cut_time_q;
-  logic      [       HALF_W-1:0]          cut_hi_less_q;
-  logic      [        TOD_W-1:0]          change_time_q;
-  logic      [        TOD_W-1:0]          first_time_q;
-  logic      [              1:0]          lead_stage_q;
-  logic                                   lead_carry_q;
-  logic      [       LEAD_W-1:0]          lead_q;
-  job_state_e                             job_q;
-  logic                                   job_wire_q;
-  logic                                   job_need_q;
-  logic                                   wire_need_q;
-  logic      [    GATE_NS_W-1:0]          wire_ns_q;
-  logic                                   wire_ready_q;
-  logic      [  GATE_RATE_W-1:0]          rate_seen_q;
-  logic      [ GATE_BYTES_W-1:0]          allowance_seen_q;
-  logic      [              7:0]          overhead_seen_q;
-  logic      [    GATE_NS_W-1:0]          advance_seen_q;
-  logic      [              1:0]          pass_need_q;
-  logic                                   pass_busy_q;
-  logic      [  GATE_RATE_W-1:0]          rate;
-  logic      [       WIRE_W-1:0]          wire_bytes;
-  logic                                   pend_bank;
-  logic                                   params_moved;
+  logic                                 pending_q;
+  logic                                 restart_q;
+  logic                                 frozen_q;
+  logic                                 known_q;
+  logic                                 cut_valid_q;
+  logic              [             1:0] cut_settle_q;
+  logic              [       TOD_W-1:0] cut_time_q;
+  logic              [      HALF_W-1:0] cut_hi_less_q;
+  logic              [       TOD_W-1:0] change_time_q;
+  logic              [       TOD_W-1:0] request_time_q;
+  logic              [             1:0] lead_stage_q;
+  logic                                 lead_carry_q;
+  logic              [      LEAD_W-1:0] lead_q;
+  job_state_e                           job_q;
+  logic                                 job_wire_q;
+  logic                                 job_need_q;
+  logic                                 wire_need_q;
+  logic              [   GATE_NS_W-1:0] wire_ns_q;
+  logic                                 wire_ready_q;
+  logic              [ GATE_RATE_W-1:0] rate_seen_q;
+  logic              [GATE_BYTES_W-1:0] allowance_seen_q;
+  logic              [             7:0] overhead_seen_q;
+  logic              [   GATE_NS_W-1:0] advance_seen_q;
+  logic              [             1:0] pass_need_q;
+  logic                                 pass_busy_q;
+  logic              [ GATE_RATE_W-1:0] rate;
+  logic              [      WIRE_W-1:0] wire_bytes;
+  logic                                 pend_bank;
+  logic                                 params_moved;
 
   // fetch
-  logic                                   fetch_wait_q;
-  fetch_kind_e                            fetch_kind_q;
-  logic                                   fetch_bank_q;
-  logic      [ GATE_ENTRY_W-1:0]          fetch_index_q;
-  logic                                   want_next;
-  logic                                   want_first;
-  logic                                   want_current;
-  fetch_kind_e                            fetch_kind;
-  logic                                   fetch_back;
-  logic                                   stalled;
+  logic                                 fetch_wait_q;
+  fetch_kind_e                          fetch_kind_q;
+  logic                                 fetch_bank_q;
+  logic              [GATE_ENTRY_W-1:0] fetch_index_q;
+  logic                                 want_next;
+  logic                                 want_start;
+  logic                                 want_current;
+  fetch_kind_e                          fetch_kind;
+  logic                                 fetch_back;
+  logic                                 stalled;
 
   // distance to the change or restart time
-  logic      [HALF_W:0]                   cut_lo_q;
-  logic                                   cut_hi_same_q;
-  logic                                   cut_hi_next_q;
-  logic                                   cut_hi_after_q;
-  logic                                   cut_ready_q;
-  logic                                   cut_ready;
-  logic                                   cut_passed;
-  logic      [    GATE_NS_W-1:0]          cut_left;
-  logic      [              6:0]          cut_over;
+  logic              [        HALF_W:0] cut_lo_q;
+  logic                                 cut_hi_same_q;
+  logic                                 cut_hi_next_q;
+  logic                                 cut_hi_after_q;
+  logic                                 cut_ready_q;
+  logic                                 cut_ready;
+  logic                                 cut_passed;
+  logic              [   GATE_NS_W-1:0] cut_left;
+  logic              [             6:0] cut_over;
 
   // schedule moves
-  logic                                   frozen_now;
-  logic                                   take;
-  logic                                   cycle_cross;
-  logic                                   entry_cross;
-  logic      [              6:0]          over_cycle;
-  logic      [       LATE_W-1:0]          over_entry;
-  logic      [       LATE_W-1:0]          late_q;
-  logic                                   take_bank;
-  lub_gate_entry_t                        take_first;
-  logic      [    GATE_NS_W-1:0]          take_cycle;
-  logic      [   GATE_LEN_W-1:0]          take_length;
-  logic      [   GATE_LEN_W-1:0]          oper_length;
-  logic      [    GATE_NS_W-1:0]          left_entry;
+  logic                                 frozen_now;
+  logic                                 take;
+  logic                                 cycle_cross;
+  logic                                 entry_cross;
+  logic              [             6:0] over_cycle;
+  logic              [      LATE_W-1:0] over_entry;
+  logic              [      LATE_W-1:0] late_q;
+  logic                                 take_bank;
+  lub_gate_entry_t                      take_start;
+  logic              [   GATE_NS_W-1:0] take_cycle;
+  logic              [  GATE_LEN_W-1:0] take_length;
+  logic              [  GATE_LEN_W-1:0] oper_length;
+  logic              [   GATE_NS_W-1:0] left_entry;
+  logic                                 advance;
 
   assign rate = (rate_i == '0) ? GATE_RATE_W'(1) : rate_i;
   assign pend_bank = !oper_bank_q;
@@ -242,7 +243,7 @@ module lub_gate_port
   assign take = enable_i && (pending_q || restart_q) && known_q && cut_ready && cut_passed
       && !step_i;
   assign take_bank = pending_q ? pend_bank : oper_bank_q;
-  assign take_first = first_q[take_bank];
+  assign take_start = start_q[take_bank];
   assign take_cycle = cycle_i[take_bank];
   assign take_length = length_i[take_bank];
   assign cycle_cross = (left_cycle_q[GATE_NS_W-1:7] == '0) && (left_cycle_q[6:0] <= delta_i);
@@ -267,9 +268,9 @@ module lub_gate_port
       next_q           <= '0;
       next_result_q    <= '0;
       next_ok_q        <= 1'b0;
-      first_q          <= '0;
-      first_result_q   <= '0;
-      first_ok_q       <= '0;
+      start_q          <= '0;
+      start_result_q   <= '0;
+      start_ok_q       <= '0;
       hold_state_q     <= 1'b0;
       changed_o        <= 1'b0;
       change_done_o    <= 1'b0;
@@ -288,13 +289,14 @@ module lub_gate_port
               next_ok_q     <= 1'b1;
             end
           end
-          FETCH_FIRST: begin
-            first_q[fetch_bank_q]        <= fetch_entry_i;
-            first_result_q[fetch_bank_q] <= fetch_result_i;
-            first_ok_q[fetch_bank_q]     <= 1'b1;
+          FETCH_START: begin
+            start_q[fetch_bank_q]        <= fetch_entry_i;
+            start_result_q[fetch_bank_q] <= fetch_result_i;
+            start_ok_q[fetch_bank_q]     <= 1'b1;
           end
           default: begin
-            if (running_q && fetch_bank_q == oper_bank_q && fetch_index_q == entry_q && !stalled) begin
+            if (running_q && fetch_bank_q == oper_bank_q && fetch_index_q == entry_q
+                && !stalled) begin
               current_result_q <= fetch_result_i;
               current_ok_q     <= 1'b1;
             end
@@ -303,12 +305,12 @@ module lub_gate_port
       end
 
       if (change_i) begin
-        first_ok_q[pend_bank] <= 1'b0;
+        start_ok_q[pend_bank] <= 1'b0;
       end
 
       // a pass leaves the copies of its list stale
       if (pass_done_i) begin
-        first_ok_q[pass_done_bank_i] <= 1'b0;
+        start_ok_q[pass_done_bank_i] <= 1'b0;
         if (pass_done_bank_i == oper_bank_q) begin
           current_ok_q <= 1'b0;
           next_ok_q    <= 1'b0;
@@ -320,35 +322,38 @@ module lub_gate_port
         hold_state_q <= 1'b0;
       end else if (take) begin
         // the new list starts from entry 0 at the change time
-        running_q        <= 1'b1;
-        oper_bank_q      <= take_bank;
-        entry_q          <= '0;
-        current_q        <= take_first;
-        current_result_q <= first_result_q[take_bank];
-        current_ok_q     <= first_ok_q[take_bank] && !(pass_done_i && pass_done_bank_i == take_bank);
-        next_ok_q        <= 1'b0;
-        left_cycle_q     <= take_cycle - GATE_NS_W'(cut_over);
-        left_next_q      <= take_first.interval - GATE_NS_W'(cut_over);
-        late_q           <= '0;
-        has_next_q       <= take_length > GATE_LEN_W'(1);
-        hold_state_q     <= hold_after(1'b0, take_first.op);
-        changed_o        <= 1'b1;
-        change_done_o    <= pending_q;
+        running_q <= 1'b1;
+        oper_bank_q <= take_bank;
+        entry_q <= '0;
+        current_q <= take_start;
+        current_result_q <= start_result_q[take_bank];
+        current_ok_q <= start_ok_q[take_bank] && !(pass_done_i && pass_done_bank_i == take_bank);
+        next_ok_q <= 1'b0;
+        left_cycle_q <= take_cycle - GATE_NS_W'(cut_over);
+        left_next_q <= take_start.interval - GATE_NS_W'(cut_over);
+        late_q <= '0;
+        has_next_q <= take_length > GATE_LEN_W'(1);
+        hold_state_q <= hold_after(1'b0, take_start.op);
+        changed_o <= 1'b1;
+        change_done_o <= pending_q;
       end else if (running_q && !frozen_now) begin
         if (cycle_cross) begin
-          entry_q          <= '0;
-          current_q        <= first_q[oper_bank_q];
-          current_result_q <= first_result_q[oper_bank_q];
-          current_ok_q     <= first_ok_q[oper_bank_q];
-          next_ok_q        <= 1'b0;
-          left_cycle_q     <= cycle_i[oper_bank_q] - GATE_NS_W'(over_cycle);
-          left_next_q      <= first_q[oper_bank_q].interval - GATE_NS_W'(over_cycle);
-          late_q           <= '0;
-          has_next_q       <= oper_length > GATE_LEN_W'(1);
+          entry_q <= '0;
+          current_q <= start_q[oper_bank_q];
+          current_result_q <= start_result_q[oper_bank_q];
+          current_ok_q <= start_ok_q[oper_bank_q];
+          next_ok_q <= 1'b0;
+          left_cycle_q <= cycle_i[oper_bank_q] - GATE_NS_W'(over_cycle);
+          left_next_q <= start_q[oper_bank_q].interval - GATE_NS_W'(over_cycle);
+          late_q <= '0;
+          has_next_q <= oper_length > GATE_LEN_W'(1);
           // the last entry may be cut to less than a cycle and pass unseen, but not its operation
-          hold_state_q     <= hold_after(
-              (entry_cross && next_ok_q) ? hold_after(hold_state_q, next_q.op) : hold_state_q,
-              first_q[oper_bank_q].op);
+          hold_state_q <= hold_after(
+              (entry_cross && next_ok_q) ? hold_after(
+                  hold_state_q, next_q.op
+              ) : hold_state_q,
+              start_q[oper_bank_q].op
+          );
         end else if (entry_cross && !next_ok_q) begin
           // Without the next entry the schedule waits and counts the time it is late, so that
           // it catches up exactly. The rooms read zero meanwhile.
@@ -389,7 +394,7 @@ module lub_gate_port
       cut_settle_q     <= '0;
       cut_time_q       <= '0;
       change_time_q    <= '0;
-      first_time_q     <= '0;
+      request_time_q   <= '0;
       lead_stage_q     <= '0;
       lead_carry_q     <= 1'b0;
       job_q            <= JOB_IDLE;
@@ -427,16 +432,16 @@ module lub_gate_port
       // earliest start X = t0 + lead, in two halves
       case (lead_stage_q)
         2'd1: begin
-          {lead_carry_q, cut_time_q[HALF_W-1:0]} <= {1'b0, first_time_q[HALF_W-1:0]}
+          {lead_carry_q, cut_time_q[HALF_W-1:0]} <= {1'b0, request_time_q[HALF_W-1:0]}
               + {1'b0, lead_q[HALF_W-1:0]};
           lead_stage_q <= 2'd2;
         end
         2'd2: begin
-          cut_time_q[TOD_W-1:HALF_W] <= first_time_q[TOD_W-1:HALF_W]
+          cut_time_q[TOD_W-1:HALF_W] <= request_time_q[TOD_W-1:HALF_W]
               + HALF_W'(lead_q[LEAD_W-1:HALF_W]) + HALF_W'(lead_carry_q);
-          cut_valid_q  <= 1'b1;
+          cut_valid_q <= 1'b1;
           cut_settle_q <= 2'd2;
-          job_need_q   <= 1'b1;
+          job_need_q <= 1'b1;
           lead_stage_q <= 2'd0;
         end
         default: ;
@@ -510,14 +515,14 @@ module lub_gate_port
         cut_valid_q <= 1'b0;
       end else if (change_i || (step_i && (pending_q || restart_q || running_q))) begin
         // a change, or a step on a port with a list: a new earliest start from now
-        pending_q    <= pending_q || change_i;
-        restart_q    <= restart_q || (step_i && !pending_q && !change_i);
-        frozen_q     <= frozen_q || (step_i && running_q);
-        known_q      <= 1'b0;
-        cut_valid_q  <= 1'b0;
-        first_time_q <= now_i;
-        lead_stage_q <= 2'd1;
-        job_need_q   <= 1'b0;
+        pending_q      <= pending_q || change_i;
+        restart_q      <= restart_q || (step_i && !pending_q && !change_i);
+        frozen_q       <= frozen_q || (step_i && running_q);
+        known_q        <= 1'b0;
+        cut_valid_q    <= 1'b0;
+        request_time_q <= now_i;
+        lead_stage_q   <= 2'd1;
+        job_need_q     <= 1'b0;
         if (change_i) begin
           pass_need_q[pend_bank] <= 1'b1;
         end
@@ -530,9 +535,9 @@ module lub_gate_port
       && (job_wire_q || ((pending_q || restart_q) && enable_i && lead_stage_q == 2'd0));
   assign rem_wire_o = job_wire_q;
   assign wire_bytes = WIRE_W'(WIRE_BYTES) + WIRE_W'(wire_overhead_i) + WIRE_W'(allowance_i);
-  assign rem_first_o = job_wire_q ? (TOD_W'(wire_bytes) << GATE_RATE_FRAC_W) : cut_time_q;
-  assign rem_base_o = base_i[pending_q ? pend_bank : oper_bank_q];
-  assign rem_divisor_o = job_wire_q ? GATE_NS_W'(rate) : cycle_i[pending_q ? pend_bank : oper_bank_q];
+  assign rem_value_o = job_wire_q ? (TOD_W'(wire_bytes) << GATE_RATE_FRAC_W) : cut_time_q;
+  assign rem_base_o = base_i[pending_q?pend_bank : oper_bank_q];
+  assign rem_divisor_o = job_wire_q ? GATE_NS_W'(rate) : cycle_i[pending_q?pend_bank : oper_bank_q];
 
   // passes, the pending list first
   assign pass_req_o = !pass_busy_q && (pass_need_q != '0);
@@ -542,8 +547,8 @@ module lub_gate_port
 
   // reads: the next entry first, then entry 0 of either list, then the current entry again
   assign want_next = running_q && has_next_q && !next_ok_q;
-  assign want_first = (!first_ok_q[oper_bank_q] && running_q && summary_ok_q[oper_bank_q])
-      || (!first_ok_q[pend_bank] && pending_q && summary_ok_q[pend_bank]);
+  assign want_start = (!start_ok_q[oper_bank_q] && running_q && summary_ok_q[oper_bank_q])
+      || (!start_ok_q[pend_bank] && pending_q && summary_ok_q[pend_bank]);
   assign stalled = has_next_q && left_next_q == '0;
   assign want_current = running_q && !current_ok_q && !stalled && summary_ok_q[oper_bank_q];
 
@@ -554,16 +559,16 @@ module lub_gate_port
     if (want_next) begin
       fetch_kind    = FETCH_NEXT;
       fetch_entry_o = entry_q + 1'b1;
-    end else if (want_first) begin
-      fetch_kind    = FETCH_FIRST;
-      fetch_bank_o  = (!first_ok_q[oper_bank_q] && running_q) ? oper_bank_q : pend_bank;
+    end else if (want_start) begin
+      fetch_kind    = FETCH_START;
+      fetch_bank_o  = (!start_ok_q[oper_bank_q] && running_q) ? oper_bank_q : pend_bank;
       fetch_entry_o = '0;
     end
   end
 
   // One read in flight. A pass of the running list leaves each result word old or new, and the
   // words read meanwhile are read again when it ends.
-  assign fetch_req_o = !fetch_wait_q && (want_next || want_first || want_current);
+  assign fetch_req_o = !fetch_wait_q && (want_next || want_start || want_current);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -611,56 +616,57 @@ module lub_gate_port
       .MARGIN_SHIFT(MARGIN_SHIFT),
       .RISE_EARLY_NS(RISE_EARLY_NS)
   ) u_view (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enable_i       (enable_i),
-      .admin_gates_i  (admin_gates_i),
-      .active_i       (active_i),
-      .rate_i         (rate),
-      .allowance_i    (allowance_i),
-      .hold_advance_i (hold_advance_i),
-      .hold_bytes_i   (hold_bytes_i),
-      .running_i      (running_q),
-      .frozen_i       (frozen_q),
-      .pending_i      (pending_q),
-      .restart_i      (restart_q),
-      .known_i        (known_q),
-      .cut_ready_i    (cut_ready && !take),
-      .cut_left_i     (cut_left),
-      .left_entry_i   (left_entry),
-      .current_i      (current_q),
-      .result_i       (current_result_q),
-      .result_ok_i    (current_ok_q && !stalled),
-      .hold_state_i   (hold_state_q),
-      .took_i         (changed_o),
-      .oper_summary_i (summary_q[oper_bank_q]),
-      .oper_ok_i      (summary_ok_q[oper_bank_q]),
-      .pend_summary_i (summary_q[pend_bank]),
-      .pend_ok_i      (summary_ok_q[pend_bank] && pending_q),
-      .view_o         (view_d),
-      .hold_o         (hold_d)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_i),
+      .admin_gates_i (admin_gates_i),
+      .active_i      (active_i),
+      .rate_i        (rate),
+      .allowance_i   (allowance_i),
+      .hold_advance_i(hold_advance_i),
+      .hold_bytes_i  (hold_bytes_i),
+      .running_i     (running_q),
+      .frozen_i      (frozen_q),
+      .pending_i     (pending_q),
+      .restart_i     (restart_q),
+      .known_i       (known_q),
+      .cut_ready_i   (cut_ready && !take),
+      .cut_left_i    (cut_left),
+      .left_entry_i  (left_entry),
+      .current_i     (current_q),
+      .result_i      (current_result_q),
+      .result_ok_i   (current_ok_q && !stalled),
+      .hold_state_i  (hold_state_q),
+      .took_i        (changed_o),
+      .oper_summary_i(summary_q[oper_bank_q]),
+      .oper_ok_i     (summary_ok_q[oper_bank_q]),
+      .pend_summary_i(summary_q[pend_bank]),
+      .pend_ok_i     (summary_ok_q[pend_bank] && pending_q),
+      .view_o        (view_d),
+      .hold_o        (hold_d)
   );
 
   assign view_o = view_d;
   assign hold_o = hold_d;
 
   // state for the registers
-  assign oper_bank_o    = oper_bank_q;
-  assign pending_o      = pending_q;
+  assign oper_bank_o = oper_bank_q;
+  assign pending_o = pending_q;
   assign step_pending_o = restart_q;
-  assign time_known_o   = known_q;
-  assign running_o      = running_q;
-  assign entry_o        = entry_q;
-  assign gates_o        = view_d.open;
-  assign change_time_o  = change_time_q;
+  assign time_known_o = known_q;
+  assign running_o = running_q;
+  assign entry_o = entry_q;
+  assign gates_o = view_d.open;
+  assign change_time_o = change_time_q;
   assign short_gates_o  = (running_q && summary_ok_q[oper_bank_q]) ?
       summary_q[oper_bank_q].short_gates : '0;
 
   `LUB_ASSERT(EntryBelowLength, running_q |-> GATE_LEN_W'(entry_q) < oper_length)
-  `LUB_ASSERT(LateBelowInterval, (running_q && !frozen_now && !take && entry_cross && !cycle_cross
-                                  && next_ok_q) |-> GATE_NS_W'(over_entry) < next_q.interval)
-  `LUB_ASSERT(SmallOverrun, take |-> (cut_lo_q[HALF_W-1:0] == '0
-                                      || cut_lo_q[HALF_W-1:0] >= HALF_W'(-64)))
+  assign advance = running_q && !frozen_now && !take && entry_cross && !cycle_cross && next_ok_q;
+
+  `LUB_ASSERT(LateBelowInterval, advance |-> GATE_NS_W'(over_entry) < next_q.interval)
+  `LUB_ASSERT(SmallOverrun,
+              take |-> (cut_lo_q[HALF_W-1:0] == '0 || cut_lo_q[HALF_W-1:0] >= HALF_W'(-64)))
   `LUB_ASSERT(PassBeforeChange, take |-> summary_ok_q[take_bank])
   `LUB_ASSERT_KNOWN(StateKnown, {running_q, pending_q, restart_q, entry_q, hold_o})
 

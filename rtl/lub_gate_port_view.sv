@@ -7,43 +7,43 @@ module lub_gate_port_view
     parameter int unsigned MARGIN_SHIFT  = 7,
     parameter int unsigned RISE_EARLY_NS = 8
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // registers
-    input  logic                                 enable_i,
-    input  logic              [   NUM_PRIOS-1:0] admin_gates_i,
-    input  logic                                 active_i,
-    input  logic              [ GATE_RATE_W-1:0] rate_i,
-    input  logic              [GATE_BYTES_W-1:0] allowance_i,
-    input  logic              [   GATE_NS_W-1:0] hold_advance_i,
+    input  logic                                      enable_i,
+    input  logic              [        NUM_PRIOS-1:0] admin_gates_i,
+    input  logic                                      active_i,
+    input  logic              [      GATE_RATE_W-1:0] rate_i,
+    input  logic              [     GATE_BYTES_W-1:0] allowance_i,
+    input  logic              [        GATE_NS_W-1:0] hold_advance_i,
     input  logic              [GATE_HOLD_BYTES_W-1:0] hold_bytes_i,
     // schedule
-    input  logic                                 running_i,
-    input  logic                                 frozen_i,
-    input  logic                                 pending_i,
-    input  logic                                 restart_i,
-    input  logic                                 known_i,
-    input  logic                                 cut_ready_i,
-    input  logic              [   GATE_NS_W-1:0] cut_left_i,
-    input  logic              [   GATE_NS_W-1:0] left_entry_i,
+    input  logic                                      running_i,
+    input  logic                                      frozen_i,
+    input  logic                                      pending_i,
+    input  logic                                      restart_i,
+    input  logic                                      known_i,
+    input  logic                                      cut_ready_i,
+    input  logic              [        GATE_NS_W-1:0] cut_left_i,
+    input  logic              [        GATE_NS_W-1:0] left_entry_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // the interval of the current entry is the schedule's
-    input  lub_gate_entry_t                      current_i,
+    input  lub_gate_entry_t                           current_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lub_gate_result_t                     result_i,
-    input  logic                                 result_ok_i,
-    input  logic                                 hold_state_i,
-    input  logic                                 took_i,
+    input  lub_gate_result_t                          result_i,
+    input  logic                                      result_ok_i,
+    input  logic                                      hold_state_i,
+    input  logic                                      took_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // each list gives the view only part of its summary
-    input  lub_gate_summary_t                    oper_summary_i,
-    input  logic                                 oper_ok_i,
-    input  lub_gate_summary_t                    pend_summary_i,
+    input  lub_gate_summary_t                         oper_summary_i,
+    input  logic                                      oper_ok_i,
+    input  lub_gate_summary_t                         pend_summary_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                 pend_ok_i,
+    input  logic                                      pend_ok_i,
     // to the transmit unit and the MAC
-    output lub_gate_view_t                       view_o,
-    output logic                                 hold_o
+    output lub_gate_view_t                            view_o,
+    output logic                                      hold_o
 );
 
   localparam logic [GATE_RUN_W-1:0] RUN_MAX = '1;
@@ -279,8 +279,9 @@ module lub_gate_port_view
         if (!sample3_q.pending && !sample3_q.restart) begin
           room_q[g]  <= own;
           until_q[g] <= own;
-        end else if (sample3_q.pending && sample3_q.known
-                     && add_run(own, GATE_RUN_W'(1)) >= bytes_cut_q) begin
+        end else if (sample3_q.pending && sample3_q.known && add_run(
+                own, GATE_RUN_W'(1)
+            ) >= bytes_cut_q) begin
           room_q[g]  <= add_run(bytes_cut_q, pend_ok_i ? pend_summary_i.start_run[g] : '0);
           until_q[g] <= shorter;
         end else begin
@@ -299,7 +300,7 @@ module lub_gate_port_view
     end else begin
       margin_q <= ADM_W'((GATE_RATE_W'(rate_i) + GATE_RATE_W'((1 << MARGIN_SHIFT) - 1))
                          >> MARGIN_SHIFT);
-      admit_q  <= ADM_W'(allowance_i) + margin_q;
+      admit_q <= ADM_W'(allowance_i) + margin_q;
     end
   end
 
@@ -315,8 +316,9 @@ module lub_gate_port_view
         logic [GATE_BYTES_W-1:0] room;
         logic relief;
         room = (open_now[g] && sample4_q.open[g]) ? take_off(room_q[g], admit_q) : '0;
-        relief = open_now[g] && sample4_q.open[g] && sample4_q.running && !sample4_q.frozen && sample4_q.ok
-            && !sample4_q.pending && !sample4_q.restart && sample4_q.result.close_hold[g]
+        relief = open_now[g] && sample4_q.open[g] && sample4_q.running && !sample4_q.frozen
+            && sample4_q.ok && !sample4_q.pending && !sample4_q.restart
+            && sample4_q.result.close_hold[g]
             && sample4_q.result.relief_run[g] != '0;
         if (!enable_i) begin
           view_o.room[g] <= '1;
@@ -334,10 +336,12 @@ module lub_gate_port_view
           view_o.room[g] <= room;
           view_o.until_open[g] <= open_now[g] ? room : take_off(until_q[g], admit_q);
           view_o.relief[g] <= relief;
-          view_o.relief_room[g] <= relief ?
-              take_off(sample4_q.result.relief_run[g], ADM_W'(allowance_i)) : '0;
-          view_o.longest[g] <= (running_i && oper_ok_i) ?
-              take_off(oper_summary_i.longest[g], admit_q) : '1;
+          view_o.relief_room[g] <= relief ? take_off(
+              sample4_q.result.relief_run[g], ADM_W'(allowance_i)
+          ) : '0;
+          view_o.longest[g] <= (running_i && oper_ok_i) ? take_off(
+              oper_summary_i.longest[g], admit_q
+          ) : '1;
         end
       end
     end
@@ -360,7 +364,8 @@ module lub_gate_port_view
   `LUB_ASSERT(ReliefOnlyOpen, (view_o.relief & ~view_o.open) == '0)
   for (genvar g = 0; g < NUM_PRIOS; g++) begin : g_bounds
     `LUB_ASSERT(ClosedHasNoRoom, !view_o.open[g] |-> view_o.room[g] == '0)
-    `LUB_ASSERT(OpenUntilIsRoom, (view_o.check && view_o.open[g]) |-> view_o.until_open[g] == view_o.room[g])
+    `LUB_ASSERT(OpenUntilIsRoom,
+                (view_o.check && view_o.open[g]) |-> view_o.until_open[g] == view_o.room[g])
     `LUB_ASSERT(ReliefRoomOnlyRelief, !view_o.relief[g] |-> view_o.relief_room[g] == '0)
   end
   `LUB_ASSERT(HoldOnlyActive, hold_o |-> $past(PREEMPT_EN && active_i && enable_i && running_i))

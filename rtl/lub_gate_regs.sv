@@ -3,50 +3,50 @@
 module lub_gate_regs
   import lub_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // register window
-    input  lub_gate_req_t                                    req_i,
-    output logic                                             rsp_valid_o,
-    output logic             [       APB_DATA_W-1:0]         rsp_rdata_o,
-    output logic                                             rsp_err_o,
+    input lub_gate_req_t req_i,
+    output logic rsp_valid_o,
+    output logic [APB_DATA_W-1:0] rsp_rdata_o,
+    output logic rsp_err_o,
     // registers of each port
-    output logic             [        NUM_PORTS-1:0]         enable_o,
-    output logic             [        NUM_PORTS-1:0][NUM_PRIOS-1:0] admin_gates_o,
-    output logic             [        NUM_PORTS-1:0][1:0][TOD_W-1:0] base_o,
-    output logic             [        NUM_PORTS-1:0][1:0][GATE_NS_W-1:0] cycle_o,
-    output logic             [        NUM_PORTS-1:0][1:0][GATE_LEN_W-1:0] length_o,
-    output logic             [        NUM_PORTS-1:0][GATE_NS_W-1:0] hold_advance_o,
-    output logic             [        NUM_PORTS-1:0][GATE_HOLD_BYTES_W-1:0] hold_bytes_o,
-    output logic             [        NUM_PORTS-1:0][GATE_RATE_W-1:0] rate_o,
-    output logic             [        NUM_PORTS-1:0][GATE_BYTES_W-1:0] allowance_o,
-    output logic             [        NUM_PORTS-1:0]         change_o,
+    output logic [NUM_PORTS-1:0] enable_o,
+    output logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] admin_gates_o,
+    output logic [NUM_PORTS-1:0][1:0][TOD_W-1:0] base_o,
+    output logic [NUM_PORTS-1:0][1:0][GATE_NS_W-1:0] cycle_o,
+    output logic [NUM_PORTS-1:0][1:0][GATE_LEN_W-1:0] length_o,
+    output logic [NUM_PORTS-1:0][GATE_NS_W-1:0] hold_advance_o,
+    output logic [NUM_PORTS-1:0][GATE_HOLD_BYTES_W-1:0] hold_bytes_o,
+    output logic [NUM_PORTS-1:0][GATE_RATE_W-1:0] rate_o,
+    output logic [NUM_PORTS-1:0][GATE_BYTES_W-1:0] allowance_o,
+    output logic [NUM_PORTS-1:0] change_o,
     // state of the schedules
-    input  logic             [        NUM_PORTS-1:0]         oper_bank_i,
-    input  logic             [        NUM_PORTS-1:0]         pending_i,
-    input  logic             [        NUM_PORTS-1:0]         step_pending_i,
-    input  logic             [        NUM_PORTS-1:0]         time_known_i,
-    input  logic             [        NUM_PORTS-1:0]         running_i,
-    input  logic             [        NUM_PORTS-1:0]         hold_i,
-    input  logic             [        NUM_PORTS-1:0][GATE_ENTRY_W-1:0] entry_i,
-    input  logic             [        NUM_PORTS-1:0][NUM_PRIOS-1:0] gates_i,
-    input  logic             [        NUM_PORTS-1:0][TOD_W-1:0] change_time_i,
-    input  logic             [        NUM_PORTS-1:0][NUM_PRIOS-1:0] short_gates_i,
-    input  logic             [        NUM_PORTS-1:0]         changed_i,
-    input  logic             [        NUM_PORTS-1:0]         change_done_i,
-    input  logic             [        NUM_PORTS-1:0]         stepped_i,
-    input  logic             [        NUM_PORTS-1:0]         overrun_i,
-    output logic             [                  3:0]         event_o,
+    input logic [NUM_PORTS-1:0] oper_bank_i,
+    input logic [NUM_PORTS-1:0] pending_i,
+    input logic [NUM_PORTS-1:0] step_pending_i,
+    input logic [NUM_PORTS-1:0] time_known_i,
+    input logic [NUM_PORTS-1:0] running_i,
+    input logic [NUM_PORTS-1:0] hold_i,
+    input logic [NUM_PORTS-1:0][GATE_ENTRY_W-1:0] entry_i,
+    input logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] gates_i,
+    input logic [NUM_PORTS-1:0][TOD_W-1:0] change_time_i,
+    input logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] short_gates_i,
+    input logic [NUM_PORTS-1:0] changed_i,
+    input logic [NUM_PORTS-1:0] change_done_i,
+    input logic [NUM_PORTS-1:0] stepped_i,
+    input logic [NUM_PORTS-1:0] overrun_i,
+    output logic [3:0] event_o,
     // administrative lists: a write, or a read whose word comes in the next cycle
-    output logic                                             list_write_o,
-    output logic                                             list_read_o,
-    output logic             [           PORT_W-1:0]         list_port_o,
-    output logic                                             list_bank_o,
-    output logic             [     GATE_ENTRY_W-1:0]         list_entry_o,
-    output logic                                             list_interval_o,
-    output logic             [     APB_DATA_W/8-1:0]         list_strb_o,
-    output logic             [       APB_DATA_W-1:0]         list_data_o,
-    input  lub_gate_entry_t                                  list_word_i
+    output logic list_write_o,
+    output logic list_read_o,
+    output logic [PORT_W-1:0] list_port_o,
+    output logic list_bank_o,
+    output logic [GATE_ENTRY_W-1:0] list_entry_o,
+    output logic list_interval_o,
+    output logic [APB_DATA_W/8-1:0] list_strb_o,
+    output logic [APB_DATA_W-1:0] list_data_o,
+    input lub_gate_entry_t list_word_i
 );
 
   localparam int unsigned BLOCK_W = 9;
@@ -130,9 +130,8 @@ module lub_gate_regs
   logic [APB_DATA_W-1:0] new_word;
   logic admin_bank;
 
-  function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old,
-                                                  logic [APB_DATA_W-1:0] data,
-                                                  logic [APB_DATA_W/8-1:0] strb);
+  function automatic logic [APB_DATA_W-1:0] merge(
+      logic [APB_DATA_W-1:0] old, logic [APB_DATA_W-1:0] data, logic [APB_DATA_W/8-1:0] strb);
     logic [APB_DATA_W-1:0] result;
     for (int i = 0; i < APB_DATA_W / 8; i++) begin
       result[8*i+:8] = strb[i] ? data[8*i+:8] : old[8*i+:8];
@@ -200,8 +199,7 @@ module lub_gate_regs
 
   // A write to the administrative list while a change is pending is refused, as is one to a
   // read-only register.
-  assign acc_err = !acc_mapped
-      || (acc_write_q && (acc_ro || (acc_admin && pending_i[acc_port])));
+  assign acc_err = !acc_mapped || (acc_write_q && (acc_ro || (acc_admin && pending_i[acc_port])));
   assign do_write = acc_valid_q && acc_write_q && !acc_err;
   assign do_list_read = acc_valid_q && !acc_write_q && !acc_err && acc_in_list;
   assign change_req = do_write && !acc_in_list && acc_word == REG_CONFIG_CHANGE && acc_wdata_q[0];
@@ -220,8 +218,8 @@ module lub_gate_regs
       REG_ADMIN_LENGTH: reg_rdata[GATE_LEN_W-1:0] = length_q[acc_port][admin_bank];
       REG_CHANGE_STATUS: begin
         reg_rdata[3:0] = code_q[acc_port];
-        reg_rdata[4] = pending_i[acc_port];
-        reg_rdata[5] = time_known_i[acc_port];
+        reg_rdata[4]   = pending_i[acc_port];
+        reg_rdata[5]   = time_known_i[acc_port];
       end
       REG_OPER_STATE: begin
         reg_rdata[GATE_ENTRY_W-1:0] = entry_i[acc_port];
@@ -431,7 +429,7 @@ module lub_gate_regs
       list_interval_q <= acc_interval;
       rsp_valid_q <= (acc_valid_q && !do_list_read) || list_read_q;
       if (list_read_q) begin
-        rsp_err_q   <= 1'b0;
+        rsp_err_q <= 1'b0;
         rsp_rdata_q <= list_interval_q ? list_word_i.interval :
             APB_DATA_W'({list_word_i.op, list_word_i.gates});
       end else if (acc_valid_q) begin

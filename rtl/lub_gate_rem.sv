@@ -8,7 +8,7 @@ module lub_gate_rem
     // job, taken while idle
     input  logic                 start_i,
     input  logic                 wire_i,
-    input  logic [    TOD_W-1:0] first_i,
+    input  logic [    TOD_W-1:0] value_i,
     input  logic [    TOD_W-1:0] base_i,
     input  logic [GATE_NS_W-1:0] divisor_i,
     output logic                 idle_o,
@@ -33,7 +33,7 @@ module lub_gate_rem
 
   rem_state_e state_q;
   logic wire_q;
-  logic [TOD_W-1:0] first_q;
+  logic [TOD_W-1:0] value_q;
   logic [TOD_W-1:0] base_q;
   logic [GATE_NS_W-1:0] divisor_q;
   logic [TOD_W-1:0] work_q;
@@ -55,7 +55,7 @@ module lub_gate_rem
     if (!rst_ni) begin
       state_q   <= REM_IDLE;
       wire_q    <= 1'b0;
-      first_q   <= '0;
+      value_q   <= '0;
       base_q    <= '0;
       divisor_q <= '0;
       work_q    <= '0;
@@ -72,24 +72,24 @@ module lub_gate_rem
         REM_IDLE: begin
           if (start_i) begin
             wire_q    <= wire_i;
-            first_q   <= first_i;
+            value_q   <= value_i;
             base_q    <= base_i;
             divisor_q <= divisor_i;
             rest_q    <= '0;
             count_q   <= '0;
-            work_q    <= first_i;
+            work_q    <= value_i;
             state_q   <= wire_i ? REM_DIVIDE : REM_SUB_LO;
           end
         end
 
         // time from the base to the earliest start
         REM_SUB_LO: begin
-          {borrow_q, work_q[HALF_W-1:0]} <= {1'b0, first_q[HALF_W-1:0]}
+          {borrow_q, work_q[HALF_W-1:0]} <= {1'b0, value_q[HALF_W-1:0]}
               - {1'b0, base_q[HALF_W-1:0]};
           state_q <= REM_SUB_HI;
         end
         REM_SUB_HI: begin
-          {borrow_q, work_q[TOD_W-1:HALF_W]} <= {1'b0, first_q[TOD_W-1:HALF_W]}
+          {borrow_q, work_q[TOD_W-1:HALF_W]} <= {1'b0, value_q[TOD_W-1:HALF_W]}
               - {1'b0, base_q[TOD_W-1:HALF_W]} - {{HALF_W{1'b0}}, borrow_q};
           state_q <= REM_CHECK;
         end
@@ -124,11 +124,11 @@ module lub_gate_rem
           end
         end
         REM_ADD_LO: begin
-          {carry_q, result_q[HALF_W-1:0]} <= {1'b0, first_q[HALF_W-1:0]} + {1'b0, step_q};
+          {carry_q, result_q[HALF_W-1:0]} <= {1'b0, value_q[HALF_W-1:0]} + {1'b0, step_q};
           state_q <= REM_ADD_HI;
         end
         REM_ADD_HI: begin
-          result_q[TOD_W-1:HALF_W] <= first_q[TOD_W-1:HALF_W] + HALF_W'(carry_q);
+          result_q[TOD_W-1:HALF_W] <= value_q[TOD_W-1:HALF_W] + HALF_W'(carry_q);
           done_q <= 1'b1;
           state_q <= REM_IDLE;
         end
