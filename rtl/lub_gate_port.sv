@@ -109,6 +109,7 @@ module lub_gate_port
   lub_gate_summary_t [             1:0] summary_q;
   logic              [             1:0] summary_ok_q;
   logic                                 hold_state_q;
+  logic                                 first_cycle_q;
 
   // changes and restarts
   logic                                 pending_q;
@@ -162,6 +163,8 @@ module lub_gate_port
   logic                                 cut_ready;
   logic                                 cut_passed;
   logic              [   GATE_NS_W-1:0] cut_left;
+  logic              [   GATE_NS_W-1:0] cut_aligned_q;
+  logic                                 cut_aligned_ready_q;
   logic              [             6:0] cut_over;
 
   // schedule moves
@@ -238,6 +241,18 @@ module lub_gate_port
 
   assign cut_over = 7'(-cut_lo_q[HALF_W-1:0]);
 
+  // The distance to the cut is a cycle ahead of the schedule registers, which hold the result of
+  // the move made with it. The view takes both of the same time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_aligned_q       <= '0;
+      cut_aligned_ready_q <= 1'b0;
+    end else begin
+      cut_aligned_q       <= cut_left;
+      cut_aligned_ready_q <= cut_ready && !take;
+    end
+  end
+
   // moves of the running list
   assign frozen_now = frozen_q || step_i;
   assign take = enable_i && (pending_q || restart_q) && known_q && cut_ready && cut_passed
@@ -272,6 +287,7 @@ module lub_gate_port
       start_result_q   <= '0;
       start_ok_q       <= '0;
       hold_state_q     <= 1'b0;
+      first_cycle_q    <= 1'b0;
       changed_o        <= 1'b0;
       change_done_o    <= 1'b0;
     end else begin
@@ -334,6 +350,7 @@ module lub_gate_port
         late_q <= '0;
         has_next_q <= take_length > GATE_LEN_W'(1);
         hold_state_q <= hold_after(1'b0, take_start.op);
+        first_cycle_q <= 1'b1;
         changed_o <= 1'b1;
         change_done_o <= pending_q;
       end else if (running_q && !frozen_now) begin
@@ -347,6 +364,7 @@ module lub_gate_port
           left_next_q <= start_q[oper_bank_q].interval - GATE_NS_W'(over_cycle);
           late_q <= '0;
           has_next_q <= oper_length > GATE_LEN_W'(1);
+          first_cycle_q <= 1'b0;
           // the last entry may be cut to less than a cycle and pass unseen, but not its operation
           hold_state_q <= hold_after(
               (entry_cross && next_ok_q) ? hold_after(
@@ -630,14 +648,15 @@ module lub_gate_port
       .pending_i     (pending_q),
       .restart_i     (restart_q),
       .known_i       (known_q),
-      .cut_ready_i   (cut_ready && !take),
-      .cut_left_i    (cut_left),
+      .cut_ready_i   (cut_aligned_ready_q),
+      .cut_left_i    (cut_aligned_q),
       .left_entry_i  (left_entry),
       .current_i     (current_q),
       .result_i      (current_result_q),
       .result_ok_i   (current_ok_q && !stalled),
       .hold_state_i  (hold_state_q),
       .took_i        (changed_o),
+      .first_cycle_i (first_cycle_q),
       .oper_summary_i(summary_q[oper_bank_q]),
       .oper_ok_i     (summary_ok_q[oper_bank_q]),
       .pend_summary_i(summary_q[pend_bank]),

@@ -34,6 +34,7 @@ module lub_gate_port_view
     input  logic                                      result_ok_i,
     input  logic                                      hold_state_i,
     input  logic                                      took_i,
+    input  logic                                      first_cycle_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // each list gives the view only part of its summary
     input  lub_gate_summary_t                         oper_summary_i,
@@ -59,6 +60,7 @@ module lub_gate_port_view
     logic enable;
     logic running;
     logic frozen;
+    logic first_cycle;
     logic pending;
     logic restart;
     logic known;
@@ -120,6 +122,7 @@ module lub_gate_port_view
   logic [GATE_RUN_W-1:0] bytes;
   logic [GATE_RUN_W-1:0] bytes_left_q;
   logic [GATE_RUN_W-1:0] bytes_cut_q;
+  logic cut_ok_q;
   logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] room_q;
   logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] until_q;
   logic [ADM_W-1:0] margin_q;
@@ -193,6 +196,7 @@ module lub_gate_port_view
   assign sample.enable = enable_i;
   assign sample.running = running_i;
   assign sample.frozen = frozen_i;
+  assign sample.first_cycle = first_cycle_i;
   assign sample.pending = pending_i;
   assign sample.restart = restart_i;
   assign sample.known = known_i;
@@ -244,10 +248,12 @@ module lub_gate_port_view
     if (!rst_ni) begin
       bytes_left_q <= '0;
       bytes_cut_q  <= '0;
+      cut_ok_q     <= 1'b0;
       sample3_q    <= '0;
       pair_q       <= 1'b0;
     end else if (prod_cut_q) begin
       bytes_cut_q <= prod_cut_ok_q ? bytes : '0;
+      cut_ok_q    <= prod_cut_ok_q;
       pair_q      <= 1'b1;
     end else begin
       bytes_left_q <= bytes;
@@ -279,7 +285,7 @@ module lub_gate_port_view
         if (!sample3_q.pending && !sample3_q.restart) begin
           room_q[g]  <= own;
           until_q[g] <= own;
-        end else if (sample3_q.pending && sample3_q.known && add_run(
+        end else if (sample3_q.pending && sample3_q.known && cut_ok_q && add_run(
                 own, GATE_RUN_W'(1)
             ) >= bytes_cut_q) begin
           room_q[g]  <= add_run(bytes_cut_q, pend_ok_i ? pend_summary_i.start_run[g] : '0);
@@ -316,7 +322,10 @@ module lub_gate_port_view
         logic [GATE_BYTES_W-1:0] room;
         logic relief;
         room = (open_now[g] && sample4_q.open[g]) ? take_off(room_q[g], admit_q) : '0;
+        // The stored hold states are those of every cycle after the first, which starts with hold
+        // clear, so the first cycle of a list gives no relief.
         relief = open_now[g] && sample4_q.open[g] && sample4_q.running && !sample4_q.frozen
+            && !sample4_q.first_cycle
             && sample4_q.ok && !sample4_q.pending && !sample4_q.restart
             && sample4_q.result.close_hold[g]
             && sample4_q.result.relief_run[g] != '0;
