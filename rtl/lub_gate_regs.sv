@@ -351,7 +351,7 @@ module lub_gate_regs
     end
   end
 
-  // events and overruns; an event in the cycle of a clear is kept
+  // events and overruns, where an event in the cycle of a clear is kept
   logic [NUM_PORTS-1:0][3:0] event_set;
 
   always_comb begin
