@@ -90,7 +90,8 @@ module lub_gate_pass
   lub_gate_entry_t word_q;
   logic [GATE_ENTRY_W-1:0] word_index_q;
   logic [GATE_NS_W:0] offset_q;
-  logic [GATE_NS_W:0] start_q;
+  logic [GATE_NS_W-1:0] rest_q;
+  logic runs_q;
   logic seen_run_q;
   logic last_run_q;
 
@@ -157,7 +158,8 @@ module lub_gate_pass
       word_q         <= '0;
       word_index_q   <= '0;
       offset_q       <= '0;
-      start_q        <= '0;
+      rest_q         <= '0;
+      runs_q         <= 1'b0;
       gates_q        <= '0;
       hold_op_q      <= '0;
       release_op_q   <= '0;
@@ -209,19 +211,18 @@ module lub_gate_pass
           if (back_q) begin
             word_q <= rd_data_i;
             word_index_q <= GATE_ENTRY_W'(got_index_q);
-            start_q <= offset_q;
+            rest_q <= cycle_q - offset_q[GATE_NS_W-1:0];
+            runs_q <= !offset_q[GATE_NS_W] && offset_q[GATE_NS_W-1:0] < cycle_q;
             offset_q     <= (offset_q[GATE_NS_W] || offset_q[GATE_NS_W-1:0] >= cycle_q) ? offset_q
                 : {1'b0, offset_q[GATE_NS_W-1:0]} + {1'b0, rd_data_i.interval};
             got_index_q <= got_index_q + 1'b1;
           end
           if (back2_q) begin
             // an entry that starts at or after the cycle's end is cut
-            if (!start_q[GATE_NS_W] && start_q[GATE_NS_W-1:0] < cycle_q) begin
-              logic [GATE_NS_W-1:0] rest;
+            if (runs_q) begin
               logic last;
-              rest = cycle_q - start_q[GATE_NS_W-1:0];
               last = (GATE_LEN_W'(word_index_q) + 1'b1 == length_q);
-              span_q[word_index_q] <= (last || word_q.interval >= rest) ? rest : word_q.interval;
+              span_q[word_index_q] <= (last || word_q.interval >= rest_q) ? rest_q : word_q.interval;
               gates_q[word_index_q] <= word_q.gates;
               hold_op_q[word_index_q] <= (word_q.op == GATE_OP_HOLD);
               release_op_q[word_index_q] <= (word_q.op == GATE_OP_RELEASE);
@@ -321,10 +322,8 @@ module lub_gate_pass
         chain_q.to_rise <= NS_MAX;
       end
       if (state_q == PASS_LOAD && back2_q && GATE_LEN_W'(word_index_q) + 1'b1 == length_q) begin
-        index_q <= GATE_ENTRY_W'(
-            (!start_q[GATE_NS_W] && start_q[GATE_NS_W-1:0] < cycle_q) ?
-            GATE_LEN_W'(word_index_q) : running_q - 1'b1);
-        end_state_q <= (!start_q[GATE_NS_W] && start_q[GATE_NS_W-1:0] < cycle_q) ?
+        index_q <= GATE_ENTRY_W'(runs_q ? GATE_LEN_W'(word_index_q) : running_q - 1'b1);
+        end_state_q <= runs_q ?
             ((word_q.op == GATE_OP_HOLD) || ((word_q.op != GATE_OP_RELEASE) && last_run_q)) :
             last_run_q;
       end
