@@ -367,7 +367,7 @@ module lub_gate_port
           first_cycle_q <= 1'b0;
           // the last entry may be cut to less than a cycle and pass unseen, but not its operation
           hold_state_q <= hold_after(
-              (entry_cross && next_ok_q) ? hold_after(
+              (entry_cross && next_ok_q && left_next_q < left_cycle_q) ? hold_after(
                   hold_state_q, next_q.op
               ) : hold_state_q,
               start_q[oper_bank_q].op
