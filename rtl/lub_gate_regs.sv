@@ -456,7 +456,7 @@ module lub_gate_regs
     end
   end
 
-  `LUB_ASSUME(OneAccessAtATime, req_i.valid |-> !busy_q)
+  `LUB_ASSUME(OneAccessAtATime, req_i.valid |-> (!busy_q || rsp_valid_o))
   `LUB_ASSERT(ResponseToRequest, rsp_valid_o |-> busy_q)
   `LUB_ASSERT(ResponseInTime, req_i.valid |-> ##[1:4] rsp_valid_o)
   `LUB_ASSERT(ErrorReadsZero, (rsp_valid_o && rsp_err_o) |-> rsp_rdata_o == '0)
