@@ -100,9 +100,13 @@ module lub_gate_port
   lub_gate_entry_t                      current_q;
   lub_gate_result_t                     current_result_q;
   logic                                 current_ok_q;
+  // the time to the next hold rise does not depend on the rate, so a pass leaves it in place
+  logic                                 current_loaded_q;
+  logic              [             1:0] start_loaded_q;
   lub_gate_entry_t                      next_q;
   lub_gate_result_t                     next_result_q;
   logic                                 next_ok_q;
+  logic                                 next_fresh_q;
   lub_gate_entry_t   [             1:0] start_q;
   lub_gate_result_t  [             1:0] start_result_q;
   logic              [             1:0] start_ok_q;
@@ -136,6 +140,8 @@ module lub_gate_port
   logic              [             7:0] overhead_seen_q;
   logic              [   GATE_NS_W-1:0] advance_seen_q;
   logic              [             1:0] pass_need_q;
+  logic              [             1:0] stale_q;
+  logic                                 lead_fresh_q;
   logic                                 pass_busy_q;
   logic              [ GATE_RATE_W-1:0] rate;
   logic              [      WIRE_W-1:0] wire_bytes;
@@ -280,9 +286,12 @@ module lub_gate_port
       current_q        <= '0;
       current_result_q <= '0;
       current_ok_q     <= 1'b0;
+      current_loaded_q <= 1'b0;
+      start_loaded_q   <= '0;
       next_q           <= '0;
       next_result_q    <= '0;
       next_ok_q        <= 1'b0;
+      next_fresh_q     <= 1'b0;
       start_q          <= '0;
       start_result_q   <= '0;
       start_ok_q       <= '0;
@@ -299,22 +308,25 @@ module lub_gate_port
         case (fetch_kind_q)
           FETCH_NEXT: begin
             if (running_q && fetch_bank_q == oper_bank_q
-                && fetch_index_q == entry_q + 1'b1 && !next_ok_q) begin
+                && fetch_index_q == entry_q + 1'b1 && !(next_ok_q && next_fresh_q)) begin
               next_q        <= fetch_entry_i;
               next_result_q <= fetch_result_i;
               next_ok_q     <= 1'b1;
+              next_fresh_q  <= 1'b1;
             end
           end
           FETCH_START: begin
             start_q[fetch_bank_q]        <= fetch_entry_i;
             start_result_q[fetch_bank_q] <= fetch_result_i;
             start_ok_q[fetch_bank_q]     <= 1'b1;
+            start_loaded_q[fetch_bank_q] <= 1'b1;
           end
           default: begin
             if (running_q && fetch_bank_q == oper_bank_q && fetch_index_q == entry_q
                 && !stalled) begin
               current_result_q <= fetch_result_i;
               current_ok_q     <= 1'b1;
+              current_loaded_q <= 1'b1;
             end
           end
         endcase
@@ -322,6 +334,7 @@ module lub_gate_port
 
       if (change_i) begin
         start_ok_q[pend_bank] <= 1'b0;
+        start_loaded_q[pend_bank] <= 1'b0;
       end
 
       // a pass leaves the copies of its list stale
@@ -329,7 +342,7 @@ module lub_gate_port
         start_ok_q[pass_done_bank_i] <= 1'b0;
         if (pass_done_bank_i == oper_bank_q) begin
           current_ok_q <= 1'b0;
-          next_ok_q    <= 1'b0;
+          next_fresh_q <= 1'b0;
         end
       end
 
@@ -344,6 +357,7 @@ module lub_gate_port
         current_q <= take_start;
         current_result_q <= start_result_q[take_bank];
         current_ok_q <= start_ok_q[take_bank] && !(pass_done_i && pass_done_bank_i == take_bank);
+        current_loaded_q <= start_loaded_q[take_bank];
         next_ok_q <= 1'b0;
         left_cycle_q <= take_cycle - GATE_NS_W'(cut_over);
         left_next_q <= take_start.interval - GATE_NS_W'(cut_over);
@@ -359,6 +373,7 @@ module lub_gate_port
           current_q <= start_q[oper_bank_q];
           current_result_q <= start_result_q[oper_bank_q];
           current_ok_q <= start_ok_q[oper_bank_q];
+          current_loaded_q <= start_loaded_q[oper_bank_q];
           next_ok_q <= 1'b0;
           left_cycle_q <= cycle_i[oper_bank_q] - GATE_NS_W'(over_cycle);
           left_next_q <= start_q[oper_bank_q].interval - GATE_NS_W'(over_cycle);
@@ -375,16 +390,18 @@ module lub_gate_port
         end else if (entry_cross && !next_ok_q) begin
           // Without the next entry the schedule waits and counts the time it is late, so that
           // it catches up exactly. The rooms read zero meanwhile.
-          left_cycle_q <= left_cycle_q - GATE_NS_W'(delta_i);
-          left_next_q  <= '0;
-          late_q       <= over_entry[LATE_W-1] ? late_q : over_entry;
-          current_ok_q <= 1'b0;
+          left_cycle_q     <= left_cycle_q - GATE_NS_W'(delta_i);
+          left_next_q      <= '0;
+          late_q           <= over_entry[LATE_W-1] ? late_q : over_entry;
+          current_ok_q     <= 1'b0;
+          current_loaded_q <= 1'b0;
         end else if (entry_cross) begin
           late_q           <= '0;
           entry_q          <= entry_q + 1'b1;
           current_q        <= next_q;
           current_result_q <= next_result_q;
-          current_ok_q     <= next_ok_q;
+          current_ok_q     <= next_ok_q && next_fresh_q;
+          current_loaded_q <= next_ok_q;
           next_ok_q        <= 1'b0;
           left_cycle_q     <= left_cycle_q - GATE_NS_W'(delta_i);
           left_next_q      <= next_q.interval - GATE_NS_W'(over_entry);
@@ -426,6 +443,8 @@ module lub_gate_port
       overhead_seen_q  <= '0;
       advance_seen_q   <= '0;
       pass_need_q      <= '0;
+      stale_q          <= '0;
+      lead_fresh_q     <= 1'b0;
       pass_busy_q      <= 1'b0;
     end else begin
       rate_seen_q      <= rate_i;
@@ -436,7 +455,15 @@ module lub_gate_port
         cut_settle_q <= cut_settle_q - 1'b1;
       end
 
-      // the wire time and the stored bytes follow the rate, allowance and overhead
+      // The wire time and the stored bytes follow the rate, allowance and overhead. Bytes stored
+      // at another rate are not used until a pass has made them again.
+      lead_fresh_q <= !wire_need_q && !(job_wire_q && job_q != JOB_IDLE);
+      if (rate_i != rate_seen_q) begin
+        stale_q <= '1;
+      end
+      if (pass_done_i && !pass_need_q[pass_done_bank_i]) begin
+        stale_q[pass_done_bank_i] <= 1'b0;
+      end
       if (params_moved) begin
         wire_need_q <= 1'b1;
         if (running_q) begin
@@ -450,9 +477,12 @@ module lub_gate_port
       // earliest start X = t0 + lead, in two halves
       case (lead_stage_q)
         2'd1: begin
-          {lead_carry_q, cut_time_q[HALF_W-1:0]} <= {1'b0, request_time_q[HALF_W-1:0]}
-              + {1'b0, lead_q[HALF_W-1:0]};
-          lead_stage_q <= 2'd2;
+          // the lead waits for a wire time of the rate now in force
+          if (lead_fresh_q && !wire_need_q) begin
+            {lead_carry_q, cut_time_q[HALF_W-1:0]} <= {1'b0, request_time_q[HALF_W-1:0]}
+                + {1'b0, lead_q[HALF_W-1:0]};
+            lead_stage_q <= 2'd2;
+          end
         end
         2'd2: begin
           cut_time_q[TOD_W-1:HALF_W] <= request_time_q[TOD_W-1:HALF_W]
@@ -564,7 +594,7 @@ module lub_gate_port
   assign pass_bank_o = pass_need_q[pend_bank] ? pend_bank : oper_bank_q;
 
   // reads: the next entry first, then entry 0 of either list, then the current entry again
-  assign want_next = running_q && has_next_q && !next_ok_q;
+  assign want_next = running_q && has_next_q && !(next_ok_q && next_fresh_q);
   assign want_start = (!start_ok_q[oper_bank_q] && running_q && summary_ok_q[oper_bank_q])
       || (!start_ok_q[pend_bank] && pending_q && summary_ok_q[pend_bank]);
   assign stalled = has_next_q && left_next_q == '0;
@@ -653,14 +683,15 @@ module lub_gate_port
       .left_entry_i  (left_entry),
       .current_i     (current_q),
       .result_i      (current_result_q),
-      .result_ok_i   (current_ok_q && !stalled),
+      .result_ok_i   (current_ok_q && !stalled && !stale_q[oper_bank_q]),
+      .rise_ok_i     (current_loaded_q && !stalled),
       .hold_state_i  (hold_state_q),
       .took_i        (changed_o),
       .first_cycle_i (first_cycle_q),
       .oper_summary_i(summary_q[oper_bank_q]),
-      .oper_ok_i     (summary_ok_q[oper_bank_q]),
+      .oper_ok_i     (summary_ok_q[oper_bank_q] && !stale_q[oper_bank_q]),
       .pend_summary_i(summary_q[pend_bank]),
-      .pend_ok_i     (summary_ok_q[pend_bank] && pending_q),
+      .pend_ok_i     (summary_ok_q[pend_bank] && pending_q && !stale_q[pend_bank]),
       .view_o        (view_d),
       .hold_o        (hold_d)
   );

@@ -32,6 +32,7 @@ module lub_gate_port_view
     /* verilator lint_on UNUSEDSIGNAL */
     input  lub_gate_result_t                          result_i,
     input  logic                                      result_ok_i,
+    input  logic                                      rise_ok_i,
     input  logic                                      hold_state_i,
     input  logic                                      took_i,
     input  logic                                      first_cycle_i,
@@ -158,7 +159,7 @@ module lub_gate_port_view
       to_rise_q     <= result_i.to_rise;
       cut_rise_q    <= cut_left_i;
       first_rise_q  <= pend_summary_i.first_rise;
-      rise_old_ok_q <= running_i && !frozen_i && result_ok_i;
+      rise_old_ok_q <= running_i && !frozen_i && rise_ok_i;
       rise_new_ok_q <= running_i && !frozen_i && pending_i && known_i && cut_ready_i && pend_ok_i;
       rise_limit_q  <= RISE_W'(hold_advance_i) + RISE_W'(RISE_EARLY_NS);
     end
