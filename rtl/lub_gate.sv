@@ -356,14 +356,35 @@ module lub_gate
       .gnt_valid_o(rem_start)
   );
 
+  // the operands of the port granted, by its grant bit
+  logic rem_job_wire;
+  logic [TOD_W-1:0] rem_job_value;
+  logic [TOD_W-1:0] rem_job_base;
+  logic [GATE_NS_W-1:0] rem_job_divisor;
+
+  always_comb begin
+    rem_job_wire = 1'b0;
+    rem_job_value = '0;
+    rem_job_base = '0;
+    rem_job_divisor = '0;
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      if (rem_gnt[p]) begin
+        rem_job_wire = rem_wire[p];
+        rem_job_value = rem_value[p];
+        rem_job_base = rem_base[p];
+        rem_job_divisor = rem_divisor[p];
+      end
+    end
+  end
+
   lub_gate_rem u_rem (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .start_i  (rem_start),
-      .wire_i   (rem_wire[rem_pick]),
-      .value_i  (rem_value[rem_pick]),
-      .base_i   (rem_base[rem_pick]),
-      .divisor_i(rem_divisor[rem_pick]),
+      .wire_i   (rem_job_wire),
+      .value_i  (rem_job_value),
+      .base_i   (rem_job_base),
+      .divisor_i(rem_job_divisor),
       .idle_o   (rem_idle),
       .done_o   (rem_unit_done),
       .result_o (rem_result)
@@ -412,15 +433,41 @@ module lub_gate
       .gnt_valid_o(pass_start)
   );
 
+  logic pass_job_bank;
+  logic [GATE_LEN_W-1:0] pass_job_length;
+  logic [GATE_NS_W-1:0] pass_job_cycle;
+  logic [GATE_RATE_W-1:0] pass_job_rate;
+  logic [7:0] pass_job_overhead;
+  logic [GATE_BYTES_W-1:0] pass_job_allowance;
+
+  always_comb begin
+    pass_job_bank = 1'b0;
+    pass_job_length = '0;
+    pass_job_cycle = '0;
+    pass_job_rate = '0;
+    pass_job_overhead = '0;
+    pass_job_allowance = '0;
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      if (pass_gnt[p]) begin
+        pass_job_bank = pass_bank[p];
+        pass_job_length = length[p][pass_bank[p]];
+        pass_job_cycle = cycle[p][pass_bank[p]];
+        pass_job_rate = rate[p];
+        pass_job_overhead = port_cfg_i[p].wire_overhead;
+        pass_job_allowance = allowance[p];
+      end
+    end
+  end
+
   lub_gate_pass u_pass (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (pass_start),
-      .length_i       (length[pass_pick][pass_bank[pass_pick]]),
-      .cycle_i        (cycle[pass_pick][pass_bank[pass_pick]]),
-      .rate_i         (rate[pass_pick]),
-      .wire_overhead_i(port_cfg_i[pass_pick].wire_overhead),
-      .allowance_i    (allowance[pass_pick]),
+      .length_i       (pass_job_length),
+      .cycle_i        (pass_job_cycle),
+      .rate_i         (pass_job_rate),
+      .wire_overhead_i(pass_job_overhead),
+      .allowance_i    (pass_job_allowance),
       .idle_o         (pass_idle),
       .rd_req_o       (pass_rd_req),
       .rd_entry_o     (pass_rd_entry),
@@ -439,7 +486,7 @@ module lub_gate
       pass_owner_bank_q <= 1'b0;
     end else if (pass_start) begin
       pass_owner_q      <= pass_pick;
-      pass_owner_bank_q <= pass_bank[pass_pick];
+      pass_owner_bank_q <= pass_job_bank;
     end
   end
 
@@ -453,6 +500,8 @@ module lub_gate
 
   // read port of the lists: register reads, then the schedules in turn, then the pass
   logic fetch_any;
+  logic fetch_job_bank;
+  logic [GATE_ENTRY_W-1:0] fetch_job_entry;
   logic [PORT_IDX_W-1:0] fetch_pick;
   logic fetch_go;
 
@@ -468,15 +517,25 @@ module lub_gate
       .gnt_valid_o(fetch_go)
   );
 
-  assign fetch_any   = (fetch_req != '0);
+  assign fetch_any = (fetch_req != '0);
+
+  always_comb begin
+    fetch_job_bank  = 1'b0;
+    fetch_job_entry = '0;
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      if (fetch_gnt[p]) begin
+        fetch_job_bank  = fetch_bank[p];
+        fetch_job_entry = fetch_entry[p];
+      end
+    end
+  end
   assign pass_rd_gnt = pass_rd_req && !reg_list_read && !fetch_any;
 
   always_comb begin
     if (reg_list_read) begin
       list_rd_addr = list_addr(reg_list_port, reg_list_bank, reg_list_entry);
     end else if (fetch_go) begin
-      list_rd_addr =
-          list_addr(PORT_W'(fetch_pick), fetch_bank[fetch_pick], fetch_entry[fetch_pick]);
+      list_rd_addr = list_addr(PORT_W'(fetch_pick), fetch_job_bank, fetch_job_entry);
     end else begin
       list_rd_addr = list_addr(PORT_W'(pass_owner_q), pass_owner_bank_q, pass_rd_entry);
     end

@@ -164,7 +164,87 @@ module lub_gate_regs
   assign acc_in_list = acc_word[OFFSET_W-1];
   assign acc_entry = acc_word[GATE_ENTRY_W:1];
   assign acc_interval = acc_word[0];
-  assign admin_bank = !oper_bank_i[acc_port];
+
+  // the registers of the port addressed, chosen by compare so that a port past the last reads none
+  logic sel_enable;
+  logic [NUM_PRIOS-1:0] sel_admin_gates;
+  logic [1:0][TOD_W-1:0] sel_base;
+  logic [1:0][GATE_NS_W-1:0] sel_cycle;
+  logic [1:0][GATE_LEN_W-1:0] sel_length;
+  logic [1:0][GATE_ENTRIES-1:0] sel_short;
+  lub_gate_status_e sel_code;
+  logic sel_oper_bank;
+  logic sel_pending;
+  logic sel_step_pending;
+  logic sel_time_known;
+  logic sel_running;
+  logic sel_hold;
+  logic [GATE_ENTRY_W-1:0] sel_entry;
+  logic [NUM_PRIOS-1:0] sel_gates;
+  logic [TOD_W-1:0] sel_change_time;
+  logic [GATE_NS_W-1:0] sel_hold_advance;
+  logic [GATE_HOLD_BYTES_W-1:0] sel_hold_bytes;
+  logic [GATE_RATE_W-1:0] sel_rate;
+  logic [GATE_BYTES_W-1:0] sel_allowance;
+  logic [31:0] sel_overruns;
+  logic [NUM_PRIOS-1:0] sel_short_gates;
+  logic [3:0] sel_events;
+
+  always_comb begin
+    sel_enable = 1'b0;
+    sel_admin_gates = '0;
+    sel_base = '0;
+    sel_cycle = '0;
+    sel_length = '0;
+    sel_short = '0;
+    sel_code = GATE_CHG_NONE;
+    sel_oper_bank = 1'b0;
+    sel_pending = 1'b0;
+    sel_step_pending = 1'b0;
+    sel_time_known = 1'b0;
+    sel_running = 1'b0;
+    sel_hold = 1'b0;
+    sel_entry = '0;
+    sel_gates = '0;
+    sel_change_time = '0;
+    sel_hold_advance = '0;
+    sel_hold_bytes = '0;
+    sel_rate = '0;
+    sel_allowance = '0;
+    sel_overruns = '0;
+    sel_short_gates = '0;
+    sel_events = '0;
+    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+      if (acc_port == PORT_W'(p)) begin
+        sel_enable = enable_q[p];
+        sel_admin_gates = admin_gates_q[p];
+        sel_base = base_q[p];
+        sel_cycle = cycle_q[p];
+        sel_length = length_q[p];
+        sel_short = short_q[p];
+        sel_code = code_q[p];
+        sel_oper_bank = oper_bank_i[p];
+        sel_pending = pending_i[p];
+        sel_step_pending = step_pending_i[p];
+        sel_time_known = time_known_i[p];
+        sel_running = running_i[p];
+        sel_hold = hold_i[p];
+        sel_entry = entry_i[p];
+        sel_gates = gates_i[p];
+        sel_change_time = change_time_i[p];
+        sel_hold_advance = hold_advance_q[p];
+        sel_hold_bytes = hold_bytes_q[p];
+        sel_rate = rate_q[p];
+        sel_allowance = allowance_q[p];
+        sel_overruns = overruns_q[p];
+        sel_short_gates = short_gates_i[p];
+        sel_events = events_q[p];
+      end
+    end
+  end
+
+  assign admin_bank = !sel_oper_bank;
+
 
   always_comb begin
     acc_mapped = 1'b0;
@@ -199,7 +279,7 @@ module lub_gate_regs
 
   // A write to the administrative list while a change is pending is refused, as is one to a
   // read-only register.
-  assign acc_err = !acc_mapped || (acc_write_q && (acc_ro || (acc_admin && pending_i[acc_port])));
+  assign acc_err = !acc_mapped || (acc_write_q && (acc_ro || (acc_admin && sel_pending)));
   assign do_write = acc_valid_q && acc_write_q && !acc_err;
   assign do_list_read = acc_valid_q && !acc_write_q && !acc_err && acc_in_list;
   assign change_req = do_write && !acc_in_list && acc_word == REG_CONFIG_CHANGE && acc_wdata_q[0];
@@ -209,38 +289,38 @@ module lub_gate_regs
     reg_rdata = '0;
     case (acc_word)
       REG_CTRL: begin
-        reg_rdata[0] = enable_q[acc_port];
-        reg_rdata[15:8] = admin_gates_q[acc_port];
+        reg_rdata[0] = sel_enable;
+        reg_rdata[15:8] = sel_admin_gates;
       end
-      REG_ADMIN_BASE_LO: reg_rdata = base_q[acc_port][admin_bank][31:0];
-      REG_ADMIN_BASE_HI: reg_rdata = base_q[acc_port][admin_bank][63:32];
-      REG_ADMIN_CYCLE: reg_rdata = cycle_q[acc_port][admin_bank];
-      REG_ADMIN_LENGTH: reg_rdata[GATE_LEN_W-1:0] = length_q[acc_port][admin_bank];
+      REG_ADMIN_BASE_LO: reg_rdata = sel_base[admin_bank][31:0];
+      REG_ADMIN_BASE_HI: reg_rdata = sel_base[admin_bank][63:32];
+      REG_ADMIN_CYCLE: reg_rdata = sel_cycle[admin_bank];
+      REG_ADMIN_LENGTH: reg_rdata[GATE_LEN_W-1:0] = sel_length[admin_bank];
       REG_CHANGE_STATUS: begin
-        reg_rdata[3:0] = code_q[acc_port];
-        reg_rdata[4]   = pending_i[acc_port];
-        reg_rdata[5]   = time_known_i[acc_port];
+        reg_rdata[3:0] = sel_code;
+        reg_rdata[4]   = sel_pending;
+        reg_rdata[5]   = sel_time_known;
       end
       REG_OPER_STATE: begin
-        reg_rdata[GATE_ENTRY_W-1:0] = entry_i[acc_port];
-        reg_rdata[8] = running_i[acc_port];
-        reg_rdata[9] = hold_i[acc_port];
-        reg_rdata[10] = step_pending_i[acc_port];
-        reg_rdata[23:16] = gates_i[acc_port];
+        reg_rdata[GATE_ENTRY_W-1:0] = sel_entry;
+        reg_rdata[8] = sel_running;
+        reg_rdata[9] = sel_hold;
+        reg_rdata[10] = sel_step_pending;
+        reg_rdata[23:16] = sel_gates;
       end
-      REG_OPER_BASE_LO: reg_rdata = base_q[acc_port][oper_bank_i[acc_port]][31:0];
-      REG_OPER_BASE_HI: reg_rdata = base_q[acc_port][oper_bank_i[acc_port]][63:32];
-      REG_OPER_CYCLE: reg_rdata = cycle_q[acc_port][oper_bank_i[acc_port]];
-      REG_OPER_LENGTH: reg_rdata[GATE_LEN_W-1:0] = length_q[acc_port][oper_bank_i[acc_port]];
-      REG_CHANGE_TIME_LO: reg_rdata = change_time_i[acc_port][31:0];
-      REG_CHANGE_TIME_HI: reg_rdata = change_time_i[acc_port][63:32];
-      REG_HOLD_ADVANCE: reg_rdata = hold_advance_q[acc_port];
-      REG_HOLD_BYTES: reg_rdata[GATE_HOLD_BYTES_W-1:0] = hold_bytes_q[acc_port];
-      REG_RATE: reg_rdata[GATE_RATE_W-1:0] = rate_q[acc_port];
-      REG_ALLOWANCE: reg_rdata[GATE_BYTES_W-1:0] = allowance_q[acc_port];
-      REG_GATE_OVERRUNS: reg_rdata = overruns_q[acc_port];
-      REG_SHORT_GATES: reg_rdata[NUM_PRIOS-1:0] = short_gates_i[acc_port];
-      REG_GATE_EVENTS: reg_rdata[3:0] = events_q[acc_port];
+      REG_OPER_BASE_LO: reg_rdata = sel_base[sel_oper_bank][31:0];
+      REG_OPER_BASE_HI: reg_rdata = sel_base[sel_oper_bank][63:32];
+      REG_OPER_CYCLE: reg_rdata = sel_cycle[sel_oper_bank];
+      REG_OPER_LENGTH: reg_rdata[GATE_LEN_W-1:0] = sel_length[sel_oper_bank];
+      REG_CHANGE_TIME_LO: reg_rdata = sel_change_time[31:0];
+      REG_CHANGE_TIME_HI: reg_rdata = sel_change_time[63:32];
+      REG_HOLD_ADVANCE: reg_rdata = sel_hold_advance;
+      REG_HOLD_BYTES: reg_rdata[GATE_HOLD_BYTES_W-1:0] = sel_hold_bytes;
+      REG_RATE: reg_rdata[GATE_RATE_W-1:0] = sel_rate;
+      REG_ALLOWANCE: reg_rdata[GATE_BYTES_W-1:0] = sel_allowance;
+      REG_GATE_OVERRUNS: reg_rdata = sel_overruns;
+      REG_SHORT_GATES: reg_rdata[NUM_PRIOS-1:0] = sel_short_gates;
+      REG_GATE_EVENTS: reg_rdata[3:0] = sel_events;
       default: reg_rdata = '0;
     endcase
   end
@@ -263,21 +343,25 @@ module lub_gate_regs
         rate_q[p] <= (p < int'(NUM_RU)) ? GATE_RATE_RU_RESET : GATE_RATE_DU_RESET;
       end
     end else if (do_write && !acc_in_list) begin
-      case (acc_word)
-        REG_CTRL: begin
-          enable_q[acc_port] <= new_word[0];
-          admin_gates_q[acc_port] <= new_word[15:8];
+      for (int p = 0; p < int'(NUM_PORTS); p++) begin
+        if (acc_port == PORT_W'(p)) begin
+          case (acc_word)
+            REG_CTRL: begin
+              enable_q[p] <= new_word[0];
+              admin_gates_q[p] <= new_word[15:8];
+            end
+            REG_ADMIN_BASE_LO: base_q[p][admin_bank][31:0] <= new_word;
+            REG_ADMIN_BASE_HI: base_q[p][admin_bank][63:32] <= new_word;
+            REG_ADMIN_CYCLE: cycle_q[p][admin_bank] <= new_word;
+            REG_ADMIN_LENGTH: length_q[p][admin_bank] <= new_word[GATE_LEN_W-1:0];
+            REG_HOLD_ADVANCE: hold_advance_q[p] <= new_word;
+            REG_HOLD_BYTES: hold_bytes_q[p] <= new_word[GATE_HOLD_BYTES_W-1:0];
+            REG_RATE: rate_q[p] <= new_word[GATE_RATE_W-1:0];
+            REG_ALLOWANCE: allowance_q[p] <= new_word[GATE_BYTES_W-1:0];
+            default: ;
+          endcase
         end
-        REG_ADMIN_BASE_LO: base_q[acc_port][admin_bank][31:0] <= new_word;
-        REG_ADMIN_BASE_HI: base_q[acc_port][admin_bank][63:32] <= new_word;
-        REG_ADMIN_CYCLE: cycle_q[acc_port][admin_bank] <= new_word;
-        REG_ADMIN_LENGTH: length_q[acc_port][admin_bank] <= new_word[GATE_LEN_W-1:0];
-        REG_HOLD_ADVANCE: hold_advance_q[acc_port] <= new_word;
-        REG_HOLD_BYTES: hold_bytes_q[acc_port] <= new_word[GATE_HOLD_BYTES_W-1:0];
-        REG_RATE: rate_q[acc_port] <= new_word[GATE_RATE_W-1:0];
-        REG_ALLOWANCE: allowance_q[acc_port] <= new_word[GATE_BYTES_W-1:0];
-        default: ;
-      endcase
+      end
     end
   end
 
@@ -287,10 +371,12 @@ module lub_gate_regs
     if (!rst_ni) begin
       long_q <= '0;
     end else if (do_write && acc_in_list && acc_interval) begin
-      for (int lane = 0; lane < int'(LANES); lane++) begin
-        if (acc_strb_q[lane]) begin
-          long_q[acc_port][admin_bank][acc_entry][lane] <= (lane == 0) ?
-              (acc_wdata_q[7:6] != '0) : (acc_wdata_q[8*lane+:8] != '0);
+      for (int p = 0; p < int'(NUM_PORTS); p++) begin
+        for (int lane = 0; lane < int'(LANES); lane++) begin
+          if (acc_port == PORT_W'(p) && acc_strb_q[lane]) begin
+            long_q[p][admin_bank][acc_entry][lane] <= (lane == 0) ?
+                (acc_wdata_q[7:6] != '0) : (acc_wdata_q[8*lane+:8] != '0);
+          end
         end
       end
     end
@@ -314,21 +400,20 @@ module lub_gate_regs
   always_comb begin
     length_mask = '0;
     for (int i = 0; i < int'(GATE_ENTRIES); i++) begin
-      length_mask[i] = (i < int'(length_q[acc_port][admin_bank]));
+      length_mask[i] = (i < int'(sel_length[admin_bank]));
     end
   end
 
   always_comb begin
-    if (pending_i[acc_port] || step_pending_i[acc_port]) begin
+    if (sel_pending || sel_step_pending) begin
       change_code = GATE_CHG_REFUSED_PENDING;
-    end else if (!enable_q[acc_port]) begin
+    end else if (!sel_enable) begin
       change_code = GATE_CHG_REFUSED_DISABLED;
-    end else if (length_q[acc_port][admin_bank] == '0
-                 || 32'(length_q[acc_port][admin_bank]) > GATE_ENTRIES) begin
+    end else if (sel_length[admin_bank] == '0 || 32'(sel_length[admin_bank]) > GATE_ENTRIES) begin
       change_code = GATE_CHG_REFUSED_LENGTH;
-    end else if ((short_q[acc_port][admin_bank] & length_mask) != '0) begin
+    end else if ((sel_short[admin_bank] & length_mask) != '0) begin
       change_code = GATE_CHG_REFUSED_INTERVAL;
-    end else if (cycle_q[acc_port][admin_bank] < GATE_NS_W'(GATE_MIN_NS)) begin
+    end else if (sel_cycle[admin_bank] < GATE_NS_W'(GATE_MIN_NS)) begin
       change_code = GATE_CHG_REFUSED_CYCLE;
     end else begin
       change_code = GATE_CHG_PENDING;
