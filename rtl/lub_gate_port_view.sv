@@ -67,7 +67,9 @@ module lub_gate_port_view
     logic known;
     logic ok;
     logic [NUM_PRIOS-1:0] open;
-    lub_gate_result_t result;
+    logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] run;
+    logic [NUM_PRIOS-1:0] close_hold;
+    logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] relief_run;
   } sample_t;
 
   function automatic logic [GATE_RUN_W-1:0] add_run(logic [GATE_RUN_W-1:0] a,
@@ -203,7 +205,9 @@ module lub_gate_port_view
   assign sample.known = known_i;
   assign sample.ok = result_ok_i;
   assign sample.open = open_now;
-  assign sample.result = result_i;
+  assign sample.run = result_i.run;
+  assign sample.close_hold = result_i.close_hold;
+  assign sample.relief_run = result_i.relief_run;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,7 +284,7 @@ module lub_gate_port_view
         end else if (!sample3_q.ok) begin
           own = '0;
         end else begin
-          own = add_run(bytes_left_q, sample3_q.result.run[g]);
+          own = add_run(bytes_left_q, sample3_q.run[g]);
         end
         shorter = (own < bytes_cut_q) ? own : bytes_cut_q;
         if (!sample3_q.pending && !sample3_q.restart) begin
@@ -328,8 +332,8 @@ module lub_gate_port_view
         relief = open_now[g] && sample4_q.open[g] && sample4_q.running && !sample4_q.frozen
             && !sample4_q.first_cycle
             && sample4_q.ok && !sample4_q.pending && !sample4_q.restart
-            && sample4_q.result.close_hold[g]
-            && sample4_q.result.relief_run[g] != '0;
+            && sample4_q.close_hold[g]
+            && sample4_q.relief_run[g] != '0;
         if (!enable_i) begin
           view_o.room[g] <= '1;
           view_o.until_open[g] <= '1;
@@ -347,7 +351,7 @@ module lub_gate_port_view
           view_o.until_open[g] <= open_now[g] ? room : take_off(until_q[g], admit_q);
           view_o.relief[g] <= relief;
           view_o.relief_room[g] <= relief ? take_off(
-              sample4_q.result.relief_run[g], ADM_W'(allowance_i)
+              sample4_q.relief_run[g], ADM_W'(allowance_i)
           ) : '0;
           view_o.longest[g] <= (running_i && oper_ok_i) ? take_off(
               oper_summary_i.longest[g], admit_q
