@@ -52,6 +52,10 @@ module lub_tx
     input  logic         [NUM_OUT-1:0]                                   port_enable_i,
     input  logic                                                         flush_valid_i,
     input  logic         [   LQ_W-1:0]                                   flush_queue_i,
+    // gate check
+    input  lub_gate_view_t [NUM_OUT-1:0]                                 gate_i,
+    input  logic         [NUM_OUT-1:0][          7:0]                    wire_overhead_i,
+    output logic         [NUM_OUT-1:0]                                   gate_overrun_o,
     // egress streams
     output logic         [NUM_OUT-1:0][     DATA_W-1:0]                  m_tdata_o,
     output logic         [NUM_OUT-1:0][     KEEP_W-1:0]                  m_tkeep_o,
@@ -191,6 +195,9 @@ module lub_tx
         .port_enable_i    (port_enable_i[p]),
         .flush_i          (port_flush[p]),
         .flush_prio_i     (flush_prio),
+        .gate_i           (gate_i[p]),
+        .overhead_i       (wire_overhead_i[p]),
+        .gate_overrun_o   (gate_overrun_o[p]),
         .req_valid_o      (req_valid[p*STREAMS+:STREAMS]),
         .req_lossless_o   (req_lossless[p*STREAMS+:STREAMS]),
         .req_ptr_o        (req_ptr[p*STREAMS+:STREAMS]),

@@ -29,6 +29,10 @@ module lub_tx_port
     input  logic                                           port_enable_i,
     input  logic                                           flush_i,
     input  logic        [     PRIO_W-1:0]                  flush_prio_i,
+    // gate check
+    input  lub_gate_view_t                                 gate_i,
+    input  logic        [            7:0]                  overhead_i,
+    output logic                                           gate_overrun_o,
     // next cell read of each stream
     output logic        [    STREAMS-1:0]                  req_valid_o,
     output logic        [    STREAMS-1:0]                  req_lossless_o,
@@ -104,6 +108,9 @@ module lub_tx_port
   logic        [  STREAMS-1:0][     PRIO_W-1:0] ended_prio;
   logic        [NUM_PRIOS-1:0][NUM_STREAMS-1:0] open;
   logic        [NUM_PRIOS-1:0][NUM_STREAMS-1:0] busy_q;
+  logic        [NUM_PRIOS-1:0]                  head_new_q;
+  logic        [  STREAMS-1:0]                  overrun;
+  logic        [          1:0]                  overruns_q;
 
   function automatic logic [FRAME_CELLS_W-1:0] frame_cells(logic [FRAME_LEN_W-1:0] len);
     return FRAME_CELLS_W'((len + FRAME_LEN_W'(CELL_BYTES - 1)) >> CELL_IDX_W);
@@ -153,6 +160,15 @@ module lub_tx_port
   assign go = head_valid & ~head_marked & ~pause_i & {NUM_PRIOS{port_enable_i}};
   assign back = head_valid & (head_marked | {NUM_PRIOS{!port_enable_i}});
 
+  // heads replaced at the last clock edge, whose gate check is formed anew
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_new_q <= '0;
+    end else begin
+      head_new_q <= pop | (push & ~head_valid);
+    end
+  end
+
   // streams, each with its own cursor and egress FIFO
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     logic [NUM_PRIOS-1:0] on_stream;
@@ -169,7 +185,8 @@ module lub_tx_port
         .DATA_W         (DATA_W),
         .FIFO_CELLS     (FIFO_CELLS),
         .LOOKAHEAD_BEATS(LOOKAHEAD_BEATS),
-        .STRICT_FIRST   (s == int'(STREAM_EXPRESS))
+        .STRICT_FIRST   (s == int'(STREAM_EXPRESS)),
+        .HOLD_RELIEF    (s == int'(STREAM_PREEMPT))
     ) u_stream (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -182,7 +199,11 @@ module lub_tx_port
         .queue_beats_i    (queue_beats),
         .pause_i          (pause_i),
         .pushed_i         (push_i && (push_stream_i == lub_stream_e'(s))),
+        .head_new_i       (head_new_q),
         .lookahead_ok_o   (lookahead_ok_o[s]),
+        .gate_i           (gate_i),
+        .overhead_i       (overhead_i),
+        .overrun_o        (overrun[s]),
         .start_o          (start[s]),
         .start_pick_o     (start_pick[s]),
         .active_o         (active[s]),
@@ -299,6 +320,18 @@ module lub_tx_port
 
   assign active_o = (active != '0);
 
+  // Frames started too long for any window, one pulse each. Both streams may start one in the
+  // same cycle, and neither starts another until it has sent that frame.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overruns_q <= '0;
+    end else begin
+      overruns_q <= overruns_q + 2'($countones(overrun)) - 2'(overruns_q != '0);
+    end
+  end
+
+  assign gate_overrun_o = (overruns_q != '0);
+
   // The busy bits are registered because they cross to the schedulers, which cover the cycle
   // after a selection themselves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -316,6 +349,7 @@ module lub_tx_port
   end
 
   `LUB_ASSERT(ReturnOnRequest, ret_grant_i |-> ret_req_o)
+  `LUB_ASSERT(OverrunsBounded, overruns_q != 2'd3)
   `LUB_ASSERT(StrictOnExpress, push_i && push_strict_i |-> (push_stream_i == STREAM_EXPRESS))
   `LUB_ASSERT(NoPushWhenFull, push_i |-> !full[push_prio_i])
   `LUB_ASSERT(

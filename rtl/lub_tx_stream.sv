@@ -7,6 +7,7 @@ module lub_tx_stream
     parameter int unsigned FIFO_CELLS = 8,
     parameter int unsigned LOOKAHEAD_BEATS = 8,
     parameter bit STRICT_FIRST = 1'b1,
+    parameter bit HOLD_RELIEF = 1'b0,
     localparam int unsigned CAP_W = $clog2(LOOKAHEAD_BEATS + 1),
     localparam int unsigned KEEP_W = DATA_W / 8
 ) (
@@ -22,7 +23,12 @@ module lub_tx_stream
     input  logic        [  NUM_PRIOS-1:0][CAP_W:0] queue_beats_i,
     input  logic        [  NUM_PRIOS-1:0]          pause_i,
     input  logic                                   pushed_i,
+    input  logic        [  NUM_PRIOS-1:0]          head_new_i,
     output logic                                   lookahead_ok_o,
+    // gate check
+    input  lub_gate_view_t                         gate_i,
+    input  logic        [            7:0]          overhead_i,
+    output logic                                   overrun_o,
     // frame started
     output logic                                   start_o,
     output logic        [  NUM_PRIOS-1:0]          start_pick_o,
@@ -63,8 +69,12 @@ module lub_tx_stream
   // beats of the started and unsent frames of the stream
   localparam int unsigned PEND_W = 16;
   localparam int unsigned LOOK_W = $clog2((NUM_PRIOS + 1) * LOOKAHEAD_BEATS + 1);
+  // bytes of the gate check, wide enough for a frame, its overhead and the bytes ahead
+  localparam int unsigned SUM_W = GATE_BYTES_W + 2;
+  localparam int unsigned AHEAD_MAX = 2 ** (SUM_W - 1) - 1;
 
   typedef logic [PEND_W-1:0] pend_t;
+  typedef logic [SUM_W-1:0] sum_t;
 
   logic        [    NUM_PRIOS-1:0] head_single;
   logic        [    NUM_PRIOS-1:0] head_lossless;
@@ -93,6 +103,25 @@ module lub_tx_stream
   logic                            ahead_ok_q;
   logic                            pushed_q;
   logic        [    NUM_PRIOS-1:0] paused_q;
+
+  // gate check
+  logic        [    NUM_PRIOS-1:0] go;
+  sum_t                            ahead_bytes;
+  sum_t        [    NUM_PRIOS-1:0] frame_bytes;
+  logic                            idle;
+  logic        [    NUM_PRIOS-1:0] fits;
+  logic        [    NUM_PRIOS-1:0] too_long;
+  logic        [    NUM_PRIOS-1:0] allow;
+  logic        [    NUM_PRIOS-1:0] below_ok;
+  logic                            strict_change;
+  logic        [    NUM_PRIOS-1:0] gate_go;
+  logic                            check_q;
+  logic                            started_q;
+  logic        [    NUM_PRIOS-1:0] allow_q;
+  logic        [    NUM_PRIOS-1:0] below_ok_q;
+  logic        [    NUM_PRIOS-1:0] overrun_q;
+  logic        [    NUM_PRIOS-1:0] gate_held_q;
+  logic        [    NUM_PRIOS-1:0] gate_held_prev_q;
 
   // frame being read
   logic                            active_q;
@@ -124,6 +153,32 @@ module lub_tx_stream
     return (beats > (CAP_W + 1)'(LOOKAHEAD_BEATS)) ? CAP_W'(LOOKAHEAD_BEATS) : CAP_W'(beats);
   endfunction
 
+  // bytes ahead, beats times bytes per beat
+  function automatic sum_t ahead_of(pend_t beats);
+    return (beats > pend_t'(AHEAD_MAX >> KEEP_IDX_W)) ? sum_t'(AHEAD_MAX) : sum_t'(beats) << KEEP_IDX_W;
+  endfunction
+
+  // each check reads only some fields of the view
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fits_view(lub_gate_view_t view, logic [PRIO_W-1:0] q, sum_t bytes,
+                                     sum_t queued);
+    sum_t room;
+    sum_t hold;
+    logic whole;
+    logic relieved;
+    room = sum_t'(view.room[q]);
+    hold = sum_t'(view.hold_bytes);
+    whole = (bytes + queued <= room);
+    relieved = HOLD_RELIEF && view.active && view.relief[q] && (queued + hold <= room)
+        && (bytes <= sum_t'(view.relief_room[q]) + hold);
+    return view.open[q] && (whole || relieved);
+  endfunction
+
+  function automatic logic too_long_view(lub_gate_view_t view, logic [PRIO_W-1:0] q, sum_t bytes);
+    return bytes > sum_t'(view.longest[q]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     for (int q = 0; q < NUM_PRIOS; q++) begin
       head_single[q]   = (head_frame_i[q].desc.cells == FRAME_CELLS_W'(1));
@@ -131,10 +186,78 @@ module lub_tx_stream
     end
   end
 
+  // gate check, formed from registers one cycle ahead of its use
+  assign ahead_bytes = ahead_of(run_q);
+  assign idle = (run_q == '0) && !active_q;
+
+  always_comb begin
+    for (int q = 0; q < NUM_PRIOS; q++) begin
+      frame_bytes[q] = sum_t'(head_frame_i[q].desc.len) + sum_t'(overhead_i);
+      fits[q] = fits_view(gate_i, PRIO_W'(q), frame_bytes[q], ahead_bytes);
+      too_long[q] = too_long_view(gate_i, PRIO_W'(q), frame_bytes[q]);
+    end
+  end
+
+  // a frame too long for any window starts on an idle stream
+  assign allow = fits | (too_long & gate_i.open & {NUM_PRIOS{idle}});
+
+  // Every strict head that is not paused limits the lower frames, also one that may start, since
+  // such a head starts ahead of them anyway. This keeps the gate state of the strict queues out
+  // of the waiting set.
+  if (STRICT_FIRST) begin : g_below
+    logic [NUM_PRIOS-1:0] waiting;
+
+    assign waiting = go_i & head_strict_i;
+
+    always_comb begin
+      for (int q = 0; q < NUM_PRIOS; q++) begin
+        below_ok[q] = 1'b1;
+        for (int w = 0; w < NUM_PRIOS; w++) begin
+          if (w != q && waiting[w] && (!head_strict_i[q] || w > q)
+              && (frame_bytes[q] + ahead_bytes > sum_t'(gate_i.until_open[w]))) begin
+            below_ok[q] = 1'b0;
+          end
+        end
+      end
+    end
+
+    assign strict_change = ((head_new_i & head_strict_i & held_i) != '0)
+        || ((paused_q & ~pause_i & head_strict_i & held_i) != '0);
+  end else begin : g_no_below
+    assign below_ok = '1;
+    assign strict_change = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q          <= 1'b0;
+      started_q        <= 1'b0;
+      allow_q          <= '0;
+      below_ok_q       <= '0;
+      overrun_q        <= '0;
+      gate_held_q      <= '0;
+      gate_held_prev_q <= '0;
+    end else begin
+      check_q          <= gate_i.check;
+      started_q        <= start;
+      allow_q          <= allow;
+      below_ok_q       <= below_ok;
+      overrun_q        <= ~fits;
+      gate_held_q      <= {NUM_PRIOS{gate_i.check}} & held_i & ~(allow & below_ok);
+      gate_held_prev_q <= gate_held_q;
+    end
+  end
+
+  // A bit formed before a start on the stream, a new head, a new strict head or a strict pause
+  // cleared is not used, since the bytes ahead or the limiting strict heads have changed.
+  assign gate_go = gate_i.check ? ({NUM_PRIOS{check_q && !started_q && !strict_change}}
+      & gate_i.open & allow_q & below_ok_q & ~head_new_i) : '1;
+  assign go = go_i & gate_go;
+
   // strict frames first, highest priority first
   if (STRICT_FIRST) begin : g_strict
-    assign strict_go = go_i & head_strict_i;
-    assign other_go  = go_i & ~head_strict_i;
+    assign strict_go = go & head_strict_i;
+    assign other_go  = go & ~head_strict_i;
 
     always_comb begin
       strict_pick = '0;
@@ -148,7 +271,7 @@ module lub_tx_stream
     end
   end else begin : g_no_strict
     assign strict_go   = '0;
-    assign other_go    = go_i;
+    assign other_go    = go;
     assign strict_pick = '0;
     assign strict_idx  = '0;
   end
@@ -190,6 +313,7 @@ module lub_tx_stream
 
   assign start = grant_i && !active_q;
   assign start_o = start;
+  assign overrun_o = start && gate_i.check && ((start_pick & overrun_q) != '0);
   assign start_pick_o = start_pick;
   assign active_o = active_q;
 
@@ -258,14 +382,15 @@ module lub_tx_stream
   always_comb begin
     ahead = LOOK_W'(capped(run_q));
     for (int q = 0; q < NUM_PRIOS; q++) begin
-      if (held_i[q] && !pause_i[q]) begin
+      if (held_i[q] && !pause_i[q] && !gate_held_q[q]) begin
         ahead = ahead + LOOK_W'(capped_sum(queue_beats_i[q]));
       end
     end
   end
 
-  // the sum is registered to keep it out of the selection path; a selection taken or a pause
-  // cleared since it was formed closes the look-ahead for the cycle, so it never opens early
+  // the sum is registered to keep it out of the selection path; a selection taken, a pause
+  // cleared or a gate wait ended since it was formed closes the look-ahead for the cycle, so it
+  // never opens early
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ahead_ok_q <= 1'b0;
@@ -278,7 +403,8 @@ module lub_tx_stream
     end
   end
 
-  assign lookahead_ok_o = ahead_ok_q && !pushed_q && ((paused_q & ~pause_i) == '0);
+  assign lookahead_ok_o = ahead_ok_q && !pushed_q && ((paused_q & ~pause_i) == '0)
+      && ((gate_held_prev_q & ~gate_held_q) == '0);
 
   lub_tx_egress #(
       .DATA_W    (DATA_W),
@@ -329,5 +455,17 @@ module lub_tx_stream
   end
 
   `LUB_ASSERT(PendingNoWrap, run_q < (pend_t'(1) << (PEND_W - 1)))
+
+  // gate rules, the bytes against the view that the check was formed from
+  `LUB_ASSERT(GateStartOpen, start && gate_i.check |-> gate_i.open[start_idx])
+  `LUB_ASSERT(GateStartFits,
+              start && gate_i.check |-> fits_view(
+                  $past(gate_i), start_idx, sum_t'(start_frame.desc.len) + sum_t'($past(overhead_i)),
+                  ahead_bytes) || (idle && too_long_view(
+                  $past(gate_i), start_idx, sum_t'(start_frame.desc.len) + sum_t'($past(overhead_i)))))
+  `LUB_ASSERT(GateOverrunOnLongStart,
+              overrun_o |-> start && idle && too_long_view(
+                  $past(gate_i), start_idx, sum_t'(start_frame.desc.len) + sum_t'($past(overhead_i))))
+  `LUB_ASSERT(GateOpenWithoutCheck, !gate_i.check |-> (go == go_i))
 
 endmodule

@@ -103,6 +103,7 @@ module tb_tx
   logic         [NUM_OUT-1:0]                                   port_enable;
   logic                                                         flush_valid;
   logic         [   LQ_W-1:0]                                   flush_queue;
+  logic         [NUM_OUT-1:0]                                   gate_overrun;
   logic         [NUM_OUT-1:0][     DATA_W-1:0]                  m_tdata;
   logic         [NUM_OUT-1:0][     KEEP_W-1:0]                  m_tkeep;
   logic         [NUM_OUT-1:0]                                   m_tlast;
@@ -165,6 +166,9 @@ module tb_tx
       .port_enable_i   (port_enable),
       .flush_valid_i   (flush_valid),
       .flush_queue_i   (flush_queue),
+      .gate_i          ({NUM_OUT{gate_view_open()}}),
+      .wire_overhead_i ({NUM_OUT{8'(WIRE_OVERHEAD_RESET)}}),
+      .gate_overrun_o  (gate_overrun),
       .m_tdata_o       (m_tdata),
       .m_tkeep_o       (m_tkeep),
       .m_tlast_o       (m_tlast),
