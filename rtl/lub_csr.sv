@@ -6,7 +6,8 @@ module lub_csr
     parameter bit MCAST_EN   = 1'b1,
     parameter bit SHAPER_EN  = 1'b1,
     parameter bit HIST_EN    = 1'b1,
-    parameter bit PREEMPT_EN = 1'b1
+    parameter bit PREEMPT_EN = 1'b1,
+    parameter bit GATE_EN    = 1'b1
 ) (
     // register domain
     input logic pclk_i,
@@ -27,7 +28,7 @@ module lub_csr
     // core domain
     input logic clk_i,
     input logic rst_ni,
-    input logic [2:0] unit_init_done_i,
+    input logic [3:0] unit_init_done_i,
     output logic init_done_o,
     output logic [TS_W-1:0] now_o,
     output logic irq_o,
@@ -42,6 +43,12 @@ module lub_csr
     output logic [NUM_QUEUES-1:0] queue_enable_shadow_o,
     output lub_mc_groups_t mc_groups_shadow_o,
     output lub_copy_cfg_t [NUM_RU-1:0] copy_cfg_o,
+    // gate window and events
+    output lub_gate_req_t gate_req_o,
+    input logic gate_rsp_valid_i,
+    input logic [APB_DATA_W-1:0] gate_rsp_rdata_i,
+    input logic gate_rsp_err_i,
+    input logic [3:0] gate_event_i,
     // staging
     output logic stage_valid_o,
     output lub_stage_req_t stage_req_o,
@@ -204,7 +211,8 @@ module lub_csr
       .MCAST_EN  (MCAST_EN),
       .SHAPER_EN (SHAPER_EN),
       .HIST_EN   (HIST_EN),
-      .PREEMPT_EN(PREEMPT_EN)
+      .PREEMPT_EN(PREEMPT_EN),
+      .GATE_EN   (GATE_EN)
   ) u_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -237,6 +245,11 @@ module lub_csr
       .hist_req_clear_o    (hist_req_clear),
       .hist_rsp_valid_i    (hist_rsp_valid),
       .hist_rsp_data_i     (hist_rsp_data),
+      .gate_req_o          (gate_req_o),
+      .gate_rsp_valid_i    (gate_rsp_valid_i),
+      .gate_rsp_rdata_i    (gate_rsp_rdata_i),
+      .gate_rsp_err_i      (gate_rsp_err_i),
+      .gate_event_i        (gate_event_i),
       .stage_valid_o       (stage_valid_o),
       .stage_req_o         (stage_req_o),
       .stage_busy_i        (stage_busy_i),

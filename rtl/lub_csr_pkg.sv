@@ -9,13 +9,15 @@ package lub_csr_pkg;
   localparam int unsigned ENTRY_W = 8;
   localparam int unsigned HIST_INDEX_W = $clog2(HIST_ENTRIES);
   localparam int unsigned INDEX_W = 7;
-  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_W = 8;
 
   // interrupt sources
   localparam int unsigned IRQ_LOSSLESS_DROP = 0;
   localparam int unsigned IRQ_STAGE_ERROR = 1;
   localparam int unsigned IRQ_COMMIT_ERROR = 2;
   localparam int unsigned IRQ_COMMIT_APPLIED = 3;
+  // changed, refused, step and overrun of the gates, in the order of their events
+  localparam int unsigned IRQ_GATE = 4;
 
   // register block bases
   localparam logic [15:0] PORT_BASE = 16'h1000;
@@ -23,6 +25,8 @@ package lub_csr_pkg;
   localparam logic [15:0] QUEUE_BASE = 16'h2000;
   localparam logic [15:0] PP_BASE = 16'h4000;
   localparam logic [15:0] HIST_BASE = 16'h5000;
+  localparam logic [15:0] GATE_BASE = 16'h6000;
+  localparam int unsigned GATE_BLOCK_BYTES = 16'h200;
 
   typedef enum logic [5:0] {
     REG_NONE,
@@ -84,7 +88,8 @@ package lub_csr_pkg;
     REG_COPY_DROPS,
     REG_PP_COPIES,
     REG_COUNTER,
-    REG_HIST_BIN
+    REG_HIST_BIN,
+    REG_GATE
   } csr_reg_e;
 
   // counter memories
@@ -112,7 +117,8 @@ package lub_csr_pkg;
     FEATURE_MCAST   = 3'd1,
     FEATURE_SHAPER  = 3'd2,
     FEATURE_HIST    = 3'd3,
-    FEATURE_PREEMPT = 3'd4
+    FEATURE_PREEMPT = 3'd4,
+    FEATURE_GATE    = 3'd5
   } csr_feature_e;
 
   typedef struct packed {
@@ -121,6 +127,7 @@ package lub_csr_pkg;
     csr_bank_e bank;
     logic [ENTRY_W-1:0] entry;
     logic high;
+    logic [GATE_WINDOW_W-1:0] window;
   } csr_target_t;
 
   function automatic csr_target_t target(csr_reg_e reg_id, logic [INDEX_W-1:0] index);
@@ -138,6 +145,15 @@ package lub_csr_pkg;
     t.bank = bank;
     t.entry = entry;
     t.high = high;
+    return t;
+  endfunction
+
+  // a register of the gate window, decoded by the gate unit
+  function automatic csr_target_t gate(logic [GATE_WINDOW_W-1:0] window);
+    csr_target_t t;
+    t = '0;
+    t.reg_id = REG_GATE;
+    t.window = window;
     return t;
   endfunction
 
@@ -285,10 +301,12 @@ package lub_csr_pkg;
     logic [APB_ADDR_W-1:0] preempt_offset;
     logic [APB_ADDR_W-1:0] queue_offset;
     logic [APB_ADDR_W-1:0] pp_offset;
+    logic [APB_ADDR_W-1:0] gate_offset;
     port_offset = addr - PORT_BASE;
     preempt_offset = addr - PREEMPT_BASE;
     queue_offset = addr - QUEUE_BASE;
     pp_offset = addr - PP_BASE;
+    gate_offset = addr - GATE_BASE;
     if (addr[1:0] != 2'b00) begin
       return target(REG_NONE, '0);
     end else if (addr[15:8] == 8'h00) begin
@@ -311,6 +329,8 @@ package lub_csr_pkg;
       return decode_pp(PP_W'(pp_offset[APB_ADDR_W-1:4]), addr[3:2]);
     end else if (addr >= HIST_BASE && addr < HIST_BASE + APB_ADDR_W'(4 * HIST_ENTRIES)) begin
       return counter(BANK_HIST, ENTRY_W'(addr[8:2]), 1'b0);
+    end else if (addr >= GATE_BASE && gate_offset < APB_ADDR_W'(GATE_BLOCK_BYTES * NUM_PORTS)) begin
+      return gate(GATE_WINDOW_W'(gate_offset));
     end
     return target(REG_NONE, '0);
   endfunction
@@ -324,7 +344,7 @@ package lub_csr_pkg;
       REG_RESV, REG_POOL_WATERMARK, REG_MC_GROUP, REG_PORT_CFG, REG_PORT_SHAPER_RATE, REG_PREEMPT,
       REG_PORT_SHAPER_BURST, REG_QUEUE_CFG, REG_QUEUE_QUANTUM, REG_QUEUE_SHAPER_RATE,
       REG_QUEUE_SHAPER_BURST, REG_QUEUE_MIN, REG_QUEUE_WATERMARK, REG_PP_HEADROOM, REG_PP_THRESH,
-      REG_COPY_RESV, REG_COPY_HEADROOM, REG_COPY_LOSSY, REG_COPY_DROPS, REG_HIST_BIN:
+      REG_COPY_RESV, REG_COPY_HEADROOM, REG_COPY_LOSSY, REG_COPY_DROPS, REG_HIST_BIN, REG_GATE:
       return ACCESS_RW;
       default: return ACCESS_RO;
     endcase
@@ -347,6 +367,7 @@ package lub_csr_pkg;
       return FEATURE_SHAPER;
       REG_HIST_BIN_WIDTH, REG_HIST_BIN: return FEATURE_HIST;
       REG_PREEMPT: return FEATURE_PREEMPT;
+      REG_GATE: return FEATURE_GATE;
       default: return FEATURE_NONE;
     endcase
   endfunction

@@ -7,7 +7,8 @@ module lub_csr_regs
     parameter bit MCAST_EN   = 1'b1,
     parameter bit SHAPER_EN  = 1'b1,
     parameter bit HIST_EN    = 1'b1,
-    parameter bit PREEMPT_EN = 1'b1
+    parameter bit PREEMPT_EN = 1'b1,
+    parameter bit GATE_EN    = 1'b1
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -43,6 +44,12 @@ module lub_csr_regs
     output logic                                              hist_req_clear_o,
     input  logic                                              hist_rsp_valid_i,
     input  logic            [  APB_DATA_W-1:0]                hist_rsp_data_i,
+    // gate window
+    output lub_gate_req_t                                     gate_req_o,
+    input  logic                                              gate_rsp_valid_i,
+    input  logic            [  APB_DATA_W-1:0]                gate_rsp_rdata_i,
+    input  logic                                              gate_rsp_err_i,
+    input  logic            [             3:0]                gate_event_i,
     // staging
     output logic                                              stage_valid_o,
     output lub_stage_req_t                                    stage_req_o,
@@ -87,7 +94,8 @@ module lub_csr_regs
     ACC_CHECK = 3'd1,
     ACC_READ  = 3'd2,
     ACC_COUNT = 3'd3,
-    ACC_HIST  = 3'd4
+    ACC_HIST  = 3'd4,
+    ACC_GATE  = 3'd5
   } acc_state_e;
 
   acc_state_e state_q, state_d;
@@ -101,6 +109,8 @@ module lub_csr_regs
   logic [APB_DATA_W-1:0] local_word_q;
   logic [APB_DATA_W-1:0] local_word;
   logic [APB_DATA_W-1:0] latch_q;
+  lub_gate_req_t gate_req_q;
+  logic gate_issue;
 
   logic [IRQ_W-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
@@ -150,6 +160,7 @@ module lub_csr_regs
       FEATURE_SHAPER: feature_off = !SHAPER_EN;
       FEATURE_HIST: feature_off = !HIST_EN;
       FEATURE_PREEMPT: feature_off = !PREEMPT_EN;
+      FEATURE_GATE: feature_off = !GATE_EN;
       default: feature_off = 1'b0;
     endcase
   end
@@ -179,6 +190,7 @@ module lub_csr_regs
     cnt_req_valid_o = 1'b0;
     hist_req_valid_o = 1'b0;
     hist_req_clear_o = write_q;
+    gate_issue = 1'b0;
 
     unique case (state_q)
       ACC_IDLE: begin
@@ -198,6 +210,9 @@ module lub_csr_regs
         end else if (target_q.reg_id == REG_HIST_BIN) begin
           state_d = ACC_HIST;
           hist_req_valid_o = 1'b1;
+        end else if (target_q.reg_id == REG_GATE) begin
+          state_d = ACC_GATE;
+          gate_issue = 1'b1;
         end else if (write_q) begin
           state_d = ACC_IDLE;
           rsp_valid_d = 1'b1;
@@ -228,6 +243,15 @@ module lub_csr_regs
           state_d = ACC_IDLE;
           rsp_valid_d = 1'b1;
           rsp_rdata_d = write_q ? '0 : hist_rsp_data_i;
+        end
+      end
+
+      ACC_GATE: begin
+        if (gate_rsp_valid_i) begin
+          state_d = ACC_IDLE;
+          rsp_valid_d = 1'b1;
+          rsp_rdata_d = write_q ? '0 : gate_rsp_rdata_i;
+          rsp_err_d = gate_rsp_err_i;
         end
       end
 
@@ -347,7 +371,7 @@ module lub_csr_regs
     unique case (target_q.reg_id)
       REG_ID: local_word = ID_VALUE;
       REG_VERSION: local_word = VERSION_VALUE;
-      REG_BUILD: local_word = {28'h0, PREEMPT_EN, HIST_EN, SHAPER_EN, MCAST_EN};
+      REG_BUILD: local_word = {27'h0, GATE_EN, PREEMPT_EN, HIST_EN, SHAPER_EN, MCAST_EN};
       REG_STATUS: local_word = {28'h0, part_pending_i, commit_busy_i, stage_busy, init_done_i};
       REG_FREE_CELLS: local_word = cells(free_cells_i);
       REG_CHARGED_CELLS: local_word = cells(charged_cells_i);
@@ -433,6 +457,7 @@ module lub_csr_regs
     irq_events[IRQ_STAGE_ERROR] = stage_done_i && (stage_err_i != STAGE_OK);
     irq_events[IRQ_COMMIT_ERROR] = commit_error_event_i;
     irq_events[IRQ_COMMIT_APPLIED] = applied_event_i;
+    irq_events[IRQ_GATE+:4] = gate_event_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -538,6 +563,22 @@ module lub_csr_regs
     end
   end
 
+  // gate window, one request held until its response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_req_q <= '0;
+    end else begin
+      gate_req_q.valid <= gate_issue;
+      if (gate_issue) begin
+        gate_req_q.write <= write_q;
+        gate_req_q.addr  <= target_q.window;
+        gate_req_q.wdata <= wdata_q;
+        gate_req_q.strb  <= strb_q;
+      end
+    end
+  end
+
+  assign gate_req_o  = gate_req_q;
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_rdata_o = rsp_rdata_q;
   assign rsp_err_o = rsp_err_q;
@@ -551,6 +592,8 @@ module lub_csr_regs
   assign commit_req_o = commit_req_q;
 
   `LUB_ASSERT(AccessOnlyWhenIdle, acc_valid_i |-> state_q == ACC_IDLE)
+  `LUB_ASSERT(GateResponseAwaited, gate_rsp_valid_i |-> (state_q == ACC_GATE) && !gate_req_q.valid)
+  `LUB_ASSERT(GateRequestOnlyWhenBuilt, gate_req_q.valid |-> GATE_EN)
   `LUB_ASSERT(StageNotWhileBusy, stage_valid_q |-> !stage_pending_q)
   `LUB_ASSERT(StageDoneAfterRequest, stage_done_i |-> stage_pending_q)
   `LUB_ASSERT(CommitNotWhileChecking, commit_valid_q |-> !commit_checking_i)

@@ -61,7 +61,9 @@ module tb_csr #(
   tb_csr_apb_if apb (.pclk(pclk));
 
   // core-side signals between the units
-  logic [2:0] unit_init_done;
+  logic [3:0] unit_init_done;
+  lub_gate_req_t gate_req;
+  logic gate_rsp_valid;
   logic init_done;
   logic [TS_W-1:0] now;
   logic irq;
@@ -190,6 +192,11 @@ module tb_csr #(
       .queue_enable_shadow_o(queue_enable_shadow),
       .mc_groups_shadow_o   (mc_groups_shadow),
       .copy_cfg_o           (copy_cfg),
+      .gate_req_o           (gate_req),
+      .gate_rsp_valid_i     (gate_rsp_valid),
+      .gate_rsp_rdata_i     ('0),
+      .gate_rsp_err_i       (1'b0),
+      .gate_event_i         ('0),
       .stage_valid_o        (stage_valid),
       .stage_req_o          (stage_req),
       .stage_busy_i         (stage_busy),
@@ -302,6 +309,15 @@ module tb_csr #(
       .hold_parked_i        ('0)
   );
 
+  // the gate window answers every access a cycle later
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      gate_rsp_valid <= 1'b0;
+    end else begin
+      gate_rsp_valid <= gate_req.valid;
+    end
+  end
+
   // other units finish their initialization a while after reset
 
   bit unit_init_allow;
@@ -317,7 +333,7 @@ module tb_csr #(
         unit_init_done <= '0;
       end else begin
         if (since_reset < UNIT_INIT_CYCLES) since_reset++;
-        unit_init_done <= (unit_init_allow && since_reset == UNIT_INIT_CYCLES) ? 3'b111 : 3'b000;
+        unit_init_done <= (unit_init_allow && since_reset == UNIT_INIT_CYCLES) ? '1 : '0;
       end
     end
   end
@@ -1016,7 +1032,8 @@ module tb_csr #(
     while (tried < 60) begin
       bit [15:0] addr;
       addr = 16'($urandom) & 16'hFFFC;
-      if (map.mapped(addr)) continue;
+      // the gate window is decoded by the gate unit, which the bench stands in for
+      if (map.mapped(addr) || (addr >= 16'h6000 && addr < 16'h7400)) continue;
       expect_err($urandom_range(1, 0), addr, "random unmapped");
       tried++;
     end

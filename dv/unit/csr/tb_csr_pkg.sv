@@ -39,14 +39,14 @@ package tb_csr_pkg;
       // global
       add(16'h0000, ACC_RO, 32'h4C55_4254, 0);
       add(16'h0004, ACC_RO, 32'h0001_0001, 0);
-      add(16'h0008, ACC_RO, preempt_en ? 32'h0000_000F : 32'h0000_0007, 0);
+      add(16'h0008, ACC_RO, preempt_en ? 32'h0000_001F : 32'h0000_0017, 0);
       add(16'h000C, ACC_RO, 32'h0000_0001, 0);
       add(16'h0010, ACC_RO, 16384, 0);
       add(16'h0014, ACC_RO, 0, 0);
       add(16'h0018, ACC_RO, 0, 0, 0, 0);
       add(16'h001C, ACC_RO, 0, 0);
-      add(16'h0020, ACC_W1C, 0, 32'hF);
-      add(16'h0024, ACC_RW, 0, 32'hF);
+      add(16'h0020, ACC_W1C, 0, 32'hFF);
+      add(16'h0024, ACC_RW, 0, 32'hFF);
       add(16'h0030, ACC_RW, 32'hAEFE, 32'hFFFF);
       add(16'h0034, ACC_RW, 0, 32'hFF);
       add(16'h0038, ACC_RW, 4, 32'hFFFF);
