@@ -8,7 +8,7 @@ BUILDS := lub lub_lean
 lub_FILES := rtl/lub.f
 lub_PARAMS :=
 lub_lean_FILES := rtl/lub_lean.f
-lub_lean_PARAMS := MCAST_EN=0 SHAPER_EN=0 HIST_EN=0 PREEMPT_EN=0
+lub_lean_PARAMS := MCAST_EN=0 SHAPER_EN=0 HIST_EN=0 PREEMPT_EN=0 GATE_EN=0
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/lub_lint.vlt)
 SLANG_LINT := slang --quiet -Werror --top $(TOP)

@@ -26,7 +26,7 @@ package lub_csr_pkg;
   localparam logic [15:0] PP_BASE = 16'h4000;
   localparam logic [15:0] HIST_BASE = 16'h5000;
   localparam logic [15:0] GATE_BASE = 16'h6000;
-  localparam int unsigned GATE_BLOCK_BYTES = 16'h200;
+  localparam int unsigned GATE_BLOCK_BYTES = 'h200;
 
   typedef enum logic [5:0] {
     REG_NONE,

@@ -593,7 +593,9 @@ module lub_csr_regs
 
   `LUB_ASSERT(AccessOnlyWhenIdle, acc_valid_i |-> state_q == ACC_IDLE)
   `LUB_ASSERT(GateResponseAwaited, gate_rsp_valid_i |-> (state_q == ACC_GATE) && !gate_req_q.valid)
-  `LUB_ASSERT(GateRequestOnlyWhenBuilt, gate_req_q.valid |-> GATE_EN)
+  if (!GATE_EN) begin : g_no_gate_check
+    `LUB_ASSERT(NoGateRequest, !gate_req_q.valid)
+  end
   `LUB_ASSERT(StageNotWhileBusy, stage_valid_q |-> !stage_pending_q)
   `LUB_ASSERT(StageDoneAfterRequest, stage_done_i |-> stage_pending_q)
   `LUB_ASSERT(CommitNotWhileChecking, commit_valid_q |-> !commit_checking_i)

@@ -3,3 +3,4 @@
 -GSHAPER_EN=0
 -GHIST_EN=0
 -GPREEMPT_EN=0
+-GGATE_EN=0

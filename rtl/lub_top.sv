@@ -6,10 +6,13 @@ module lub_top
     parameter bit MCAST_EN  = 1'b1,
     parameter bit SHAPER_EN = 1'b1,
     parameter bit HIST_EN   = 1'b1,
-    parameter bit PREEMPT_EN = 1'b1
+    parameter bit PREEMPT_EN = 1'b1,
+    parameter bit GATE_EN    = 1'b1
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
+    // time of day in nanoseconds
+    input  logic [       TOD_W-1:0]                  tod_i,
     // radio-unit ports
     input  logic [      NUM_RU-1:0][  RU_DATA_W-1:0] ru_s_tdata_i,
     input  logic [      NUM_RU-1:0][RU_DATA_W/8-1:0] ru_s_tkeep_i,
@@ -31,6 +34,7 @@ module lub_top
     input  logic [      NUM_RU-1:0]                  ru_pm_tready_i,
     input  logic [      NUM_RU-1:0][  NUM_PRIOS-1:0] ru_pause_i,
     output logic [      NUM_RU-1:0][  NUM_PRIOS-1:0] ru_xoff_o,
+    output logic [      NUM_RU-1:0]                  ru_hold_o,
     // distributed-unit ports
     input  logic [      NUM_DU-1:0][  DU_DATA_W-1:0] du_s_tdata_i,
     input  logic [      NUM_DU-1:0][DU_DATA_W/8-1:0] du_s_tkeep_i,
@@ -52,6 +56,7 @@ module lub_top
     input  logic [      NUM_DU-1:0]                  du_pm_tready_i,
     input  logic [      NUM_DU-1:0][  NUM_PRIOS-1:0] du_pause_i,
     output logic [      NUM_DU-1:0][  NUM_PRIOS-1:0] du_xoff_o,
+    output logic [      NUM_DU-1:0]                  du_hold_o,
     // registers
     input  logic                                     pclk_i,
     input  logic                                     presetn_i,
@@ -255,6 +260,19 @@ module lub_top
   logic            [  NUM_PORTS-1:0][NUM_STREAMS-1:0][     PRIO_W-1:0] txf_cls;
   logic            [  NUM_PORTS-1:0][NUM_STREAMS-1:0][ RES_TIME_W-1:0] txf_res_time;
 
+  // time-aware gates
+  logic                                               gate_init_done;
+  lub_gate_view_t  [  NUM_PORTS-1:0]                  gate_view;
+  logic            [  NUM_PORTS-1:0]                  gate_hold;
+  logic            [  NUM_PORTS-1:0]                  gate_overrun;
+  logic            [            3:0]                  gate_event;
+  lub_gate_req_t                                      gate_req;
+  logic                                               gate_rsp_valid;
+  logic            [ APB_DATA_W-1:0]                  gate_rsp_rdata;
+  logic                                               gate_rsp_err;
+  logic            [  NUM_PORTS-1:0][  NUM_PRIOS-1:0] pause_or_closed;
+  logic            [  NUM_PORTS-1:0][            7:0] wire_overhead;
+
   // pause states are registered on entry, so a change takes effect one cycle later
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -263,6 +281,19 @@ module lub_top
       pause_q <= {du_pause_i, ru_pause_i};
     end
   end
+
+  // a closed gate makes its queue ineligible, as a received pause does
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wire_overhead[p] = port_cfg[p].wire_overhead;
+      for (int q = 0; q < NUM_PRIOS; q++) begin
+        pause_or_closed[p][q] = pause_q[p][q] || (gate_view[p].check && !gate_view[p].open[q]);
+      end
+    end
+  end
+
+  assign ru_hold_o = gate_hold[NUM_RU-1:0];
+  assign du_hold_o = gate_hold[NUM_PORTS-1:NUM_RU];
 
   // port enables in force for egress follow the current epoch
   assign port_enable_now = port_enable[epoch[0]];
@@ -600,7 +631,7 @@ module lub_top
         .head_valid_i  (head_valid[p*NUM_PRIOS+:NUM_PRIOS] & sel_room[p*NUM_PRIOS+:NUM_PRIOS]),
         .head_len_i    (head_len[p*NUM_PRIOS+:NUM_PRIOS]),
         .queue_frames_i(queue_frames[p*NUM_PRIOS+:NUM_PRIOS]),
-        .pause_i       (pause_q[p]),
+        .pause_i       (pause_or_closed[p]),
         .queue_enable_i(queue_enable[p*NUM_PRIOS+:NUM_PRIOS]),
         .port_enable_i (port_enable_now[p]),
         .queue_cfg_i   (queue_cfg[p*NUM_PRIOS+:NUM_PRIOS]),
@@ -659,6 +690,9 @@ module lub_top
       .port_enable_i   (port_enable_now[NUM_PORTS-1:NUM_RU]),
       .flush_valid_i   (flush_valid[DIR_UL]),
       .flush_queue_i   (UL_LQ_W'(flush_queue[DIR_UL] - lub_queue_t'(NUM_DL_QUEUES))),
+      .gate_i          (gate_view[NUM_PORTS-1:NUM_RU]),
+      .wire_overhead_i (wire_overhead[NUM_PORTS-1:NUM_RU]),
+      .gate_overrun_o  (gate_overrun[NUM_PORTS-1:NUM_RU]),
       .m_tdata_o       (du_m_tdata_o),
       .m_tkeep_o       (du_m_tkeep_o),
       .m_tlast_o       (du_m_tlast_o),
@@ -724,6 +758,9 @@ module lub_top
       .port_enable_i   (port_enable_now[NUM_RU-1:0]),
       .flush_valid_i   (flush_valid[DIR_DL]),
       .flush_queue_i   (DL_LQ_W'(flush_queue[DIR_DL])),
+      .gate_i          (gate_view[NUM_RU-1:0]),
+      .wire_overhead_i (wire_overhead[NUM_RU-1:0]),
+      .gate_overrun_o  (gate_overrun[NUM_RU-1:0]),
       .m_tdata_o       (ru_m_tdata_o),
       .m_tkeep_o       (ru_m_tkeep_o),
       .m_tlast_o       (ru_m_tlast_o),
@@ -807,12 +844,47 @@ module lub_top
       .hold_parked_i        (hold_parked)
   );
 
+  // time-aware gates
+  if (GATE_EN) begin : g_gate
+    lub_gate #(
+        .PREEMPT_EN(PREEMPT_EN)
+    ) u_gate (
+        .clk_i      (clk_i),
+        .rst_ni     (core_rst_n),
+        .init_done_o(gate_init_done),
+        .tod_i      (tod_i),
+        .port_cfg_i (port_cfg),
+        .req_i      (gate_req),
+        .rsp_valid_o(gate_rsp_valid),
+        .rsp_rdata_o(gate_rsp_rdata),
+        .rsp_err_o  (gate_rsp_err),
+        .view_o     (gate_view),
+        .hold_o     (gate_hold),
+        .overrun_i  (gate_overrun),
+        .event_o    (gate_event)
+    );
+  end else begin : g_no_gate
+    /* verilator lint_off UNUSEDSIGNAL */
+    // without the gates the time of day, the window requests and the overruns go nowhere
+    logic unused;
+    assign unused = ^{tod_i, gate_req, gate_overrun};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign gate_init_done = 1'b1;
+    assign gate_view = {NUM_PORTS{gate_view_open()}};
+    assign gate_hold = '0;
+    assign gate_event = '0;
+    assign gate_rsp_valid = 1'b0;
+    assign gate_rsp_rdata = '0;
+    assign gate_rsp_err = 1'b0;
+  end
+
   // registers, counters and interrupts
   lub_csr #(
       .MCAST_EN (MCAST_EN),
       .SHAPER_EN(SHAPER_EN),
       .HIST_EN   (HIST_EN),
-      .PREEMPT_EN(PREEMPT_EN)
+      .PREEMPT_EN(PREEMPT_EN),
+      .GATE_EN   (GATE_EN)
   ) u_csr (
       .pclk_i               (pclk_i),
       .presetn_i            (presetn_i),
@@ -828,7 +900,7 @@ module lub_top
       .pslverr_o            (pslverr_o),
       .clk_i                (clk_i),
       .rst_ni               (core_rst_n),
-      .unit_init_done_i     ({cls_init_done, qm_init_done}),
+      .unit_init_done_i     ({gate_init_done, cls_init_done, qm_init_done}),
       .init_done_o          (init_done),
       .now_o                (now),
       .irq_o                (irq_o),
@@ -842,6 +914,11 @@ module lub_top
       .queue_enable_shadow_o(queue_enable_shadow),
       .mc_groups_shadow_o   (mc_groups_shadow),
       .copy_cfg_o           (copy_cfg),
+      .gate_req_o           (gate_req),
+      .gate_rsp_valid_i     (gate_rsp_valid),
+      .gate_rsp_rdata_i     (gate_rsp_rdata),
+      .gate_rsp_err_i       (gate_rsp_err),
+      .gate_event_i         (gate_event),
       .stage_valid_o        (stage_valid),
       .stage_req_o          (stage_req),
       .stage_busy_i         (stage_busy),

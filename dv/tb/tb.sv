@@ -4,7 +4,8 @@ module tb #(
     parameter bit MCAST_EN  = 1'b1,
     parameter bit SHAPER_EN = 1'b1,
     parameter bit HIST_EN   = 1'b1,
-    parameter bit PREEMPT_EN = 1'b1
+    parameter bit PREEMPT_EN = 1'b1,
+    parameter bit GATE_EN = 1'b1
 );
   import lub_model_pkg::*;
   import lub_tb_pkg::*;
@@ -73,6 +74,22 @@ module tb #(
   logic [1:0] du_pm_tready;
   logic [1:0][7:0] du_pause;
   logic [1:0][7:0] du_xoff;
+  logic [63:0] tod;
+  logic [NumRu-1:0] ru_hold;
+  logic [1:0] du_hold;
+
+  // time of day, 2.5 ns a cycle on average
+  bit tod_odd;
+
+  always @(posedge clk) begin
+    if (cycle_count == 0) begin
+      tod <= '0;
+      tod_odd <= 1'b0;
+    end else begin
+      tod <= tod + (tod_odd ? 64'd3 : 64'd2);
+      tod_odd <= !tod_odd;
+    end
+  end
 
   for (genvar p = 0; p < NumRu; p++) begin : g_ru
     assign ru_s_tdata[p] = port[p].s_tdata[8*RuBytes-1:0];
@@ -128,11 +145,13 @@ module tb #(
       .MCAST_EN (MCAST_EN),
       .SHAPER_EN(SHAPER_EN),
       .HIST_EN  (HIST_EN),
-      .PREEMPT_EN(PREEMPT_EN)
+      .PREEMPT_EN(PREEMPT_EN),
+      .GATE_EN  (GATE_EN)
   ) dut (
 `endif
       .clk_i        (clk),
       .rst_ni       (ctrl.rst_n),
+      .tod_i        (tod),
       .ru_s_tdata_i (ru_s_tdata),
       .ru_s_tkeep_i (ru_s_tkeep),
       .ru_s_tlast_i (ru_s_tlast),
@@ -153,6 +172,7 @@ module tb #(
       .ru_pm_tready_i(ru_pm_tready),
       .ru_pause_i   (ru_pause),
       .ru_xoff_o    (ru_xoff),
+      .ru_hold_o    (ru_hold),
       .du_s_tdata_i (du_s_tdata),
       .du_s_tkeep_i (du_s_tkeep),
       .du_s_tlast_i (du_s_tlast),
@@ -173,6 +193,7 @@ module tb #(
       .du_pm_tready_i(du_pm_tready),
       .du_pause_i   (du_pause),
       .du_xoff_o    (du_xoff),
+      .du_hold_o    (du_hold),
       .pclk_i       (pclk),
       .presetn_i    (apb.presetn),
       .psel_i       (apb.psel),
