@@ -177,6 +177,20 @@ module lub_tx_stream
   function automatic logic too_long_view(lub_gate_view_t view, logic [PRIO_W-1:0] q, sum_t bytes);
     return bytes > sum_t'(view.longest[q]);
   endfunction
+
+  // a frame ends before the gate of every waiting strict head above it next opens
+  function automatic logic below_view(lub_gate_view_t view, logic [PRIO_W-1:0] q, sum_t bytes,
+                                      logic [NUM_PRIOS-1:0] limits, logic [NUM_PRIOS-1:0] strict);
+    logic ok;
+    ok = 1'b1;
+    for (int w = 0; w < NUM_PRIOS; w++) begin
+      if (PRIO_W'(w) != q && limits[w] && (!strict[q] || PRIO_W'(w) > q)
+          && (bytes > sum_t'(view.until_open[w]))) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -201,28 +215,28 @@ module lub_tx_stream
   // a frame too long for any window starts on an idle stream
   assign allow = fits | (too_long & gate_i.open & {NUM_PRIOS{idle}});
 
-  // Every strict head that is not paused limits the lower frames, also one that may start, since
-  // such a head starts ahead of them anyway. This keeps the gate state of the strict queues out
-  // of the waiting set.
+  // Every strict head that is not paused limits the lower frames, also one that may start or is
+  // flushed, since such a head starts or leaves ahead of them anyway. This keeps the gate state
+  // and the port enable out of the waiting set.
   if (STRICT_FIRST) begin : g_below
     logic [NUM_PRIOS-1:0] waiting;
 
-    assign waiting = go_i & head_strict_i;
+    assign waiting = held_i & head_strict_i & ~pause_i;
 
     always_comb begin
       for (int q = 0; q < NUM_PRIOS; q++) begin
-        below_ok[q] = 1'b1;
-        for (int w = 0; w < NUM_PRIOS; w++) begin
-          if (w != q && waiting[w] && (!head_strict_i[q] || w > q)
-              && (frame_bytes[q] + ahead_bytes > sum_t'(gate_i.until_open[w]))) begin
-            below_ok[q] = 1'b0;
-          end
-        end
+        below_ok[q] = below_view(gate_i, PRIO_W'(q), frame_bytes[q] + ahead_bytes, waiting,
+                                 head_strict_i);
       end
     end
 
-    assign strict_change = ((head_new_i & head_strict_i & held_i) != '0)
-        || ((paused_q & ~pause_i & head_strict_i & held_i) != '0);
+    assign strict_change = (((head_new_i | (paused_q & ~pause_i)) & head_strict_i) != '0);
+
+    `LUB_ASSERT(GateStartBelowStrict,
+                start && gate_i.check |-> below_view(
+                    $past(gate_i), start_idx,
+                    sum_t'(start_frame.desc.len) + sum_t'($past(overhead_i)) + ahead_bytes, waiting,
+                    head_strict_i))
   end else begin : g_no_below
     assign below_ok = '1;
     assign strict_change = 1'b0;
