@@ -145,6 +145,8 @@ module lub_csr_regs
   logic [IRQ_W-1:0] irq_events;
 
   localparam logic [APB_DATA_W-1:0] STAGE_DEST_MASK = 32'h80FF_7F03;
+  // the gate interrupts read zero in a build without the gates, as the gate registers do
+  localparam logic [IRQ_W-1:0] IRQ_MASK = GATE_EN ? '1 : IRQ_W'((1 << IRQ_GATE) - 1);
 
   assign stage_busy = stage_pending_q || stage_busy_i;
   assign checking = commit_checking_i || commit_valid_q;
@@ -476,7 +478,7 @@ module lub_csr_regs
       irq_q <= |(irq_status_q & irq_enable_q);
       if (do_write) begin
         unique case (target_q.reg_id)
-          REG_IRQ_ENABLE: irq_enable_q <= new_word[IRQ_W-1:0];
+          REG_IRQ_ENABLE: irq_enable_q <= new_word[IRQ_W-1:0] & IRQ_MASK;
           REG_FLOW_ETHERTYPE: flow_ethertype_q <= new_word[15:0];
           REG_LOSSLESS_CLASSES: lossless_q <= new_word[NUM_PRIOS-1:0];
           REG_HIST_BIN_WIDTH: hist_width_q <= new_word[15:0];
