@@ -74,21 +74,16 @@ module tb #(
   logic [1:0] du_pm_tready;
   logic [1:0][7:0] du_pause;
   logic [1:0][7:0] du_xoff;
-  logic [63:0] tod;
+  logic [63:0] tod = '0;
   logic [NumRu-1:0] ru_hold;
   logic [1:0] du_hold;
 
-  // time of day, 2.5 ns a cycle on average
-  bit tod_odd;
+  // time of day, 2 and 3 ns in turn
+  bit tod_odd = 1'b0;
 
   always @(posedge clk) begin
-    if (cycle_count == 0) begin
-      tod <= '0;
-      tod_odd <= 1'b0;
-    end else begin
-      tod <= tod + (tod_odd ? 64'd3 : 64'd2);
-      tod_odd <= !tod_odd;
-    end
+    tod <= tod + (tod_odd ? 64'd3 : 64'd2);
+    tod_odd <= !tod_odd;
   end
 
   for (genvar p = 0; p < NumRu; p++) begin : g_ru
