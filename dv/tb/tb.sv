@@ -74,17 +74,13 @@ module tb #(
   logic [1:0] du_pm_tready;
   logic [1:0][7:0] du_pause;
   logic [1:0][7:0] du_xoff;
-  logic [63:0] tod = '0;
+  logic [63:0] tod;
   logic [NumRu-1:0] ru_hold;
   logic [1:0] du_hold;
 
-  // time of day, 2 and 3 ns in turn
-  bit tod_odd = 1'b0;
-
-  always @(posedge clk) begin
-    tod <= tod + (tod_odd ? 64'd3 : 64'd2);
-    tod_odd <= !tod_odd;
-  end
+  // Time of day, 2 and 3 ns in turn, taken from the cycle count rather than from a process of its
+  // own, which would change the random streams of the registered seeds.
+  assign tod = 64'(cycle_count * 5 / 2);
 
   for (genvar p = 0; p < NumRu; p++) begin : g_ru
     assign ru_s_tdata[p] = port[p].s_tdata[8*RuBytes-1:0];
