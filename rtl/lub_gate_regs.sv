@@ -351,7 +351,7 @@ module lub_gate_regs
     end
   end
 
-  // events and overruns; an event in the cycle of a clear is kept
+  // events and overruns, where an event in the cycle of a clear is kept
   logic [NUM_PORTS-1:0][3:0] event_set;
 
   always_comb begin
@@ -456,7 +456,7 @@ module lub_gate_regs
     end
   end
 
-  `LUB_ASSUME(OneAccessAtATime, req_i.valid |-> !busy_q)
+  `LUB_ASSUME(OneAccessAtATime, req_i.valid |-> (!busy_q || rsp_valid_o))
   `LUB_ASSERT(ResponseToRequest, rsp_valid_o |-> busy_q)
   `LUB_ASSERT(ResponseInTime, req_i.valid |-> ##[1:4] rsp_valid_o)
   `LUB_ASSERT(ErrorReadsZero, (rsp_valid_o && rsp_err_o) |-> rsp_rdata_o == '0)
