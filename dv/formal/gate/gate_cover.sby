@@ -1,0 +1,20 @@
+# cases the gate proofs reach
+[options]
+mode cover
+depth 12
+timeout 900
+vcd_sim on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D CHECK_COVER -G SCHED_PORTS=1 -G QUEUES=4 -F dv/formal/gate/formal_gate.f --top formal_gate
+prep -top formal_gate
+memory_map
+opt -fast
+
+[files]
+rtl rtl
+dv/formal/gate/formal_gate.f dv/formal/gate/formal_gate.f
+dv/formal/gate/formal_gate.sv dv/formal/gate/formal_gate.sv

@@ -1,0 +1,2 @@
+-F formal_gate.f
+tb_formal_gate.sv
