@@ -507,7 +507,8 @@ module formal_gate
         allowed = fits || (too_long && view.open[idx] && idle);
       end
 
-      assign picks_one[p][s] = !start[s] || $onehot(start_pick[s]);
+      assign picks_one[p][s] = !start[s]
+          || ((start_pick[s] != '0) && ((start_pick[s] & (start_pick[s] - 1'b1)) == '0));
       assign prop_closed[p][s] = !start[s] || !view.check || view.open[idx];
       assign prop_fits[p][s] = !start[s] || !view.check || allowed;
       assign must[s] = start[s] && view.check && !fits;
