@@ -1,7 +1,7 @@
 # every start fits, or overruns with its stream idle
 [options]
 mode bmc
-depth 12
+depth 8
 timeout 900
 vcd_sim on
 

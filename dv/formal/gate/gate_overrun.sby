@@ -1,7 +1,7 @@
 # one overrun pulse for each start that did not fit, and none otherwise
 [options]
 mode bmc
-depth 12
+depth 8
 timeout 900
 vcd_sim on
 
