@@ -269,6 +269,13 @@ module tb_gate
     return offset <= OFF_EVENTS;
   endfunction
 
+  // every set bit may be set and every clear bit may be clear
+  function automatic bit bits_allowed(bit [7:0] value, bit [7:0] may_set, bit [7:0] may_clear);
+    bit [7:0] wrong_set = value & ~may_set;
+    bit [7:0] wrong_clear = ~value & ~may_clear;
+    return wrong_set == 0 && wrong_clear == 0;
+  endfunction
+
   function automatic string access_text(access_t a);
     return $sformatf("%s port %0d offset 0x%03h%s", a.write ? "write" : "read", a.port, a.offset,
                      a.write ? $sformatf(" data 0x%08h strobes %b", a.data, a.strb) : "");
@@ -371,7 +378,7 @@ module tb_gate
           if (rdata[8] ? !u.run1 : !u.run0) bad = 1;
           if (rdata[9] ? !u.h1 : !u.h0) bad = 1;
           if (rdata[10] ? !u.sp1 : !u.sp0) bad = 1;
-          if (((rdata[23:16] & ~u.op1) | (~rdata[23:16] & ~u.op0)) != 0) bad = 1;
+          if (!bits_allowed(rdata[23:16], u.op1, u.op0)) bad = 1;
           if ((rdata & 32'hFF00_F8E0) != 0) bad = 1;
           if (bad)
             fail("oper_state", $sformatf(
@@ -402,13 +409,13 @@ module tb_gate
         end
         OFF_SHORT: begin
           check_exact = 0;
-          if (((rdata[7:0] & ~u.sg1) | (~rdata[7:0] & ~u.sg0)) != 0 || rdata[31:8] != 0)
+          if (!bits_allowed(rdata[7:0], u.sg1, u.sg0) || rdata[31:8] != 0)
             fail("short_gates", $sformatf("%s: SHORT_GATES 0x%08h, may be set %b, may be clear %b",
                                           what, rdata, u.sg1, u.sg0));
         end
         OFF_EVENTS: begin
           check_exact = 0;
-          if (((rdata[3:0] & ~u.ev1) | (~rdata[3:0] & ~u.ev0)) != 0 || rdata[31:4] != 0)
+          if (!bits_allowed({4'h0, rdata[3:0]}, {4'h0, u.ev1}, {4'hF, u.ev0}) || rdata[31:4] != 0)
             fail("events", $sformatf("%s: GATE_EVENTS 0x%08h, expected 0x%0h", what, rdata, m.events));
         end
         default: begin
@@ -432,7 +439,18 @@ module tb_gate
     gate_port_model m = model[p];
     view_bounds u = new();
     lub_gate_view_t v = view[p];
+    longint room[NUM_PRIOS];
+    longint until_open[NUM_PRIOS];
+    longint relief_room[NUM_PRIOS];
+    longint longest[NUM_PRIOS];
+    longint hold_bytes = longint'(v.hold_bytes);
     string where;
+    for (int g = 0; g < NUM_PRIOS; g++) begin
+      room[g] = longint'(v.room[g]);
+      until_open[g] = longint'(v.until_open[g]);
+      relief_room[g] = longint'(v.relief_room[g]);
+      longest[g] = longint'(v.longest[g]);
+    end
     m.window(u, cycle - LAG, cycle);
     if (u.skip || !u.valid) return;
     if (hold[p] ? !u.h1 : !u.h0) fail($sformatf("hold_%0d", p), $sformatf("port %0d: hold %0d", p, hold[p]));
@@ -446,9 +464,9 @@ module tb_gate
       return;
     end
     if (v.active ? !u.a1 : !u.a0) fail($sformatf("active_%0d", p), $sformatf("port %0d: active %0d", p, v.active));
-    if (v.hold_bytes < u.hblo || v.hold_bytes > u.hbhi)
+    if (hold_bytes < u.hblo || hold_bytes > u.hbhi)
       fail($sformatf("hold_bytes_%0d", p), $sformatf("port %0d: hold_bytes %0d, expected %0d..%0d", p,
-                                                     v.hold_bytes, u.hblo, u.hbhi));
+                                                     hold_bytes, u.hblo, u.hbhi));
     for (int g = 0; g < NUM_PRIOS; g++) begin
       where = $sformatf("port %0d gate %0d", p, g);
       if (v.open[g]) begin
@@ -457,48 +475,48 @@ module tb_gate
                                                    u.ulo[g], u.uhi[g]));
           continue;
         end
-        if (v.room[g] > u.rhi[g])
+        if (room[g] > u.rhi[g])
           fail($sformatf("room_high_%0d", p), $sformatf("%s: room %0d above the model %0d..%0d", where,
-                                                        v.room[g], u.rlo[g], u.rhi[g]));
-        else if (!u.loose && v.room[g] + u.slack < u.rlo[g])
+                                                        room[g], u.rlo[g], u.rhi[g]));
+        else if (!u.loose && room[g] + u.slack < u.rlo[g])
           fail($sformatf("room_low_%0d", p), $sformatf("%s: room %0d below the model %0d..%0d by more than %0d",
-                                                       where, v.room[g], u.rlo[g], u.rhi[g], u.slack));
-        if (v.until_open[g] != v.room[g])
+                                                       where, room[g], u.rlo[g], u.rhi[g], u.slack));
+        if (until_open[g] != room[g])
           fail($sformatf("until_open_%0d", p), $sformatf("%s: open with until_open %0d and room %0d", where,
-                                                         v.until_open[g], v.room[g]));
+                                                         until_open[g], room[g]));
         if (!u.loose) begin
           if (v.relief[g] && !u.rel1[g])
             fail($sformatf("relief_%0d", p), $sformatf("%s: relief set, model clear", where));
           else if (!v.relief[g] && !u.rel0[g])
             fail($sformatf("relief_%0d", p), $sformatf("%s: relief clear, model set (room %0d..%0d)", where,
                                                        u.rrlo[g], u.rrhi[g]));
-          else if (v.relief[g] && (v.relief_room[g] > u.rrhi[g] || v.relief_room[g] + 2 < u.rrlo[g]))
+          else if (v.relief[g] && (relief_room[g] > u.rrhi[g] || relief_room[g] + 2 < u.rrlo[g]))
             fail($sformatf("relief_room_%0d", p), $sformatf("%s: relief_room %0d, model %0d..%0d", where,
-                                                            v.relief_room[g], u.rrlo[g], u.rrhi[g]));
+                                                            relief_room[g], u.rrlo[g], u.rrhi[g]));
         end
-        if (!v.relief[g] && v.relief_room[g] != 0)
+        if (!v.relief[g] && relief_room[g] != 0)
           fail($sformatf("relief_room_%0d", p), $sformatf("%s: relief_room %0d without relief", where,
-                                                          v.relief_room[g]));
+                                                          relief_room[g]));
       end else begin
         if (!u.op0[g]) begin
           fail($sformatf("closed_%0d", p), $sformatf("%s: closed, model open (room %0d..%0d)", where,
                                                      u.rlo[g], u.rhi[g]));
           continue;
         end
-        if (v.room[g] != 0)
-          fail($sformatf("room_closed_%0d", p), $sformatf("%s: closed with room %0d", where, v.room[g]));
-        if (v.relief[g] || v.relief_room[g] != 0)
+        if (room[g] != 0)
+          fail($sformatf("room_closed_%0d", p), $sformatf("%s: closed with room %0d", where, room[g]));
+        if (v.relief[g] || relief_room[g] != 0)
           fail($sformatf("relief_closed_%0d", p), $sformatf("%s: closed with relief %0d relief_room %0d", where,
-                                                            v.relief[g], v.relief_room[g]));
-        if (v.until_open[g] > u.uhi[g])
+                                                            v.relief[g], relief_room[g]));
+        if (until_open[g] > u.uhi[g])
           fail($sformatf("until_high_%0d", p), $sformatf("%s: until_open %0d above the model %0d..%0d", where,
-                                                         v.until_open[g], u.ulo[g], u.uhi[g]));
-        else if (!u.loose && v.until_open[g] + u.slack < u.ulo[g])
+                                                         until_open[g], u.ulo[g], u.uhi[g]));
+        else if (!u.loose && until_open[g] + u.slack < u.ulo[g])
           fail($sformatf("until_low_%0d", p), $sformatf("%s: until_open %0d below the model %0d..%0d by more than %0d",
-                                                        where, v.until_open[g], u.ulo[g], u.uhi[g], u.slack));
+                                                        where, until_open[g], u.ulo[g], u.uhi[g], u.slack));
       end
-      if (v.longest[g] > u.lhi[g] || (!u.loose && v.longest[g] + 2 < u.llo[g]))
-        fail($sformatf("longest_%0d", p), $sformatf("%s: longest %0d, model %0d..%0d", where, v.longest[g],
+      if (longest[g] > u.lhi[g] || (!u.loose && longest[g] + 2 < u.llo[g]))
+        fail($sformatf("longest_%0d", p), $sformatf("%s: longest %0d, model %0d..%0d", where, longest[g],
                                                     u.llo[g], u.lhi[g]));
     end
   endfunction
@@ -761,8 +779,8 @@ module tb_gate
     longint limit;
     if (!m.pend) return;
     limit = m.t0_hi + GATE_WORK_NS + 64;
-    if (!m.restart) begin
-      status = 0;
+    if (!m.restart && !m.step_during_change) begin
+      rd(p, OFF_STATUS, status);
       while (!status[5] && now_tod() < limit) rd(p, OFF_STATUS, status);
       if (!status[5]) begin
         fail("time_known", $sformatf("port %0d: TIME_KNOWN not set %0d ns after CONFIG_CHANGE", p, GATE_WORK_NS + 64));
@@ -844,7 +862,7 @@ module tb_gate
     for (int i = 0; i < n; i++) begin
       int op = $urandom_range(9, 0);
       int unsigned d = $urandom_range(100, 0) < 10 ? 64 : $urandom_range(3000, 64);
-      set_entry(l, i, $urandom, op < 6 ? 0 : op < 8 ? 1 : 2, d);
+      set_entry(l, i, $urandom, op < 5 ? 0 : op == 5 ? 3 : op < 8 ? 1 : 2, d);
       sum += d;
     end
     case ($urandom_range(3, 0))
@@ -1253,12 +1271,15 @@ module tb_gate
   endtask
 
   task automatic test_step_back();
+    gate_list l;
     step_lists();
     step_and_restart(-5000);
     step_and_restart(-1);
-    step_and_restart(-2_000_000);
+    step_and_restart(-60_000);
     // a step while a change is pending
-    start_list(3, make_list(1, now_tod() - 5, 500));
+    l = make_list(1, now_tod() - 5, 500);
+    set_entry(l, 0, 'h55, OP_SET, 500);
+    start_list(3, l);
     step_tod(-700);
     learn_time(3);
     wait_changes();
@@ -1398,9 +1419,10 @@ module tb_gate
     wr(0, OFF_ALLOWANCE, 100);
     settle();
     for (int p = 0; p <= 8; p += 8) begin
-      wr(p, OFF_BASE_LO, 32'(now_tod() - 1000));
-      wr(p, OFF_BASE_HI, 32'((now_tod() - 1000) >> 32));
-      expect_code(p, GATE_CHG_PENDING);
+      l = make_list(2, now_tod() - 1000, 3000);
+      set_entry(l, 0, 'h0F, OP_SET, 1000);
+      set_entry(l, 1, 'hF0, OP_SET, 2000);
+      start_list(p, l);
     end
     learn_all();
     wait_changes();

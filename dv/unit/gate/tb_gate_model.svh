@@ -436,6 +436,7 @@
     bit [GATE_ENTRIES-1:0] recent_ents[8];
 
     string failures[$];
+    bit exact;
 
     function new(int port);
       this.port = port;
@@ -445,6 +446,7 @@
     endfunction
 
     function void core_reset(longint cycle);
+      gate_cfg inputs = cfg;
       cfg = new();
       cfg.enable = 0;
       cfg.admin_gates = 8'hFF;
@@ -452,8 +454,8 @@
       cfg.hold_bytes = 0;
       cfg.rate = du ? GATE_RATE_DU_RESET : GATE_RATE_RU_RESET;
       cfg.allowance = 0;
-      cfg.active = (cfg_old != null) ? cfg_old.active : 0;
-      cfg.overhead = (cfg_old != null) ? cfg_old.overhead : WIRE_OVERHEAD_RESET;
+      cfg.active = (inputs != null) ? inputs.active : 0;
+      cfg.overhead = (inputs != null) ? inputs.overhead : WIRE_OVERHEAD_RESET;
       cfg_old = cfg.copy();
       settle_until = cycle;
       unchecked_until = cycle;
@@ -595,7 +597,7 @@
             frozen_may_hold = 0;
             frozen_may_nohold = 0;
             frozen_ents = 0;
-            for (int i = 0; i < 6; i++) begin
+            for (int i = 0; i < (exact ? 1 : 6); i++) begin
               frozen_may_open |= recent_open[i];
               frozen_may_closed |= recent_closed[i];
               frozen_may_hold |= recent_hold[i];
