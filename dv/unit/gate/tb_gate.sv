@@ -9,7 +9,7 @@ module tb_gate
   // the view may lag the model by the cycle of the tod sample and three cycles of pipeline; room
   // and until_open may read lower than the model by 3 cycles x 3 ns at the rate plus 2 bytes of
   // rounding, never higher than the model at the oldest of those cycles
-  localparam int LAG = 4;
+  localparam int LAG_LIMIT = 4;
   localparam int EVENT_WINDOW = 24;
   localparam int SETTLE = 256;
   localparam int RSP_LIMIT = 200;
@@ -76,6 +76,8 @@ module tb_gate
     forever #5 clk = ~clk;
   end
 
+  // +LAG=N widens the window for diagnosis only; the registered tests keep the limit
+  int lag = LAG_LIMIT;
   gate_port_model model[NUM_PORTS];
   longint cycle;
   longint tod_hist[64];
@@ -113,6 +115,12 @@ module tb_gate
   int overrun_request[NUM_PORTS];
   bit want_active[NUM_PORTS];
   int want_overhead[NUM_PORTS];
+
+  // a trace of the view of one port
+  int trace_port = -1;
+  int trace_gate = -1;
+  longint trace_from = 0;
+  longint trace_to = 0;
 
   // events expected and seen
   longint expected_events[4][$];
@@ -287,7 +295,7 @@ module tb_gate
     view_bounds u = new();
     bit expect_err;
     bit either_err = 0;
-    longint first = access_req_cycle - LAG - 1;
+    longint first = access_req_cycle - lag - 1;
     string what = access_text(a);
 
     cov_offset_kind = offset_kind(a.offset);
@@ -315,18 +323,18 @@ module tb_gate
     if (err) begin
       if (!a.write && rdata != 0) fail("err_rdata", $sformatf("%s: PSLVERR with read data 0x%08h", what, rdata));
       if (a.write && setting_register(a.offset)) begin
-        m.settle_until = cycle + SETTLE + LAG + 1;
-        m.loose_until = cycle + LAG + 1;
-        if (m.unchecked_until == INF) m.unchecked_until = cycle + SETTLE + LAG + 1;
+        m.settle_until = cycle + SETTLE + lag + 1;
+        m.loose_until = cycle + lag + 1;
+        if (m.unchecked_until == INF) m.unchecked_until = cycle + SETTLE + lag + 1;
       end
       return;
     end
 
     if (a.write) begin
-      m.loose_until = cycle + LAG + 1;
+      m.loose_until = cycle + lag + 1;
       if (setting_register(a.offset)) begin
-        m.settle_until = cycle + SETTLE + LAG + 1;
-        if (m.unchecked_until == INF) m.unchecked_until = cycle + SETTLE + LAG + 1;
+        m.settle_until = cycle + SETTLE + lag + 1;
+        if (m.unchecked_until == INF) m.unchecked_until = cycle + SETTLE + lag + 1;
       end else if (list_register(a.offset)) begin
         list_write(m.admin, a.offset, a.data, a.strb);
       end else if (a.offset == OFF_CHANGE) begin
@@ -451,7 +459,26 @@ module tb_gate
       relief_room[g] = longint'(v.relief_room[g]);
       longest[g] = longint'(v.longest[g]);
     end
-    m.window(u, cycle - LAG, cycle);
+    m.window(u, cycle - lag, cycle);
+    if (p == trace_port && trace_gate >= 0 && cycle >= trace_from && cycle <= trace_to) begin
+      int g = trace_gate;
+      $display("gate %0d tod %0d: design %0d room %0d until %0d relief %0d %0d longest %0d hold %0d | model %0d%0d room %0d..%0d until %0d..%0d relief %0d%0d %0d..%0d longest %0d..%0d hold %0d%0d pend %0d restart %0d frozen %0d",
+               cycle, tod_hist[cycle % 64], v.open[g], room[g], until_open[g], v.relief[g], relief_room[g], longest[g],
+               hold[p], u.op1[g], u.op0[g], u.rlo[g], u.rhi[g], u.ulo[g], u.uhi[g], u.rel1[g], u.rel0[g], u.rrlo[g],
+               u.rrhi[g], u.llo[g], u.lhi[g], u.h1, u.h0, m.pend, m.restart, m.frozen);
+    end else if (p == trace_port && cycle >= trace_from && cycle <= trace_to) begin
+      $display("trace %0d tod %0d port %0d: check %0d open %b hold %0d relief %b", cycle, tod_hist[cycle % 64], p,
+               v.check, v.open, hold[p], v.relief);
+      for (int g = 0; g < NUM_PRIOS; g++)
+        $display("trace %0d design gate %0d: room %0d until %0d relief_room %0d longest %0d", cycle, g, room[g],
+                 until_open[g], relief_room[g], longest[g]);
+      $display("trace %0d model: chk %0d%0d open %b closed %b hold %0d%0d skip %0d loose %0d pend %0d frozen %0d", cycle,
+               u.chk1, u.chk0, u.op1, u.op0, u.h1, u.h0, u.skip, u.loose, m.pend, m.frozen);
+      for (int g = 0; g < NUM_PRIOS; g++)
+        $display("trace %0d model gate %0d: room %0d..%0d until %0d..%0d relief %0d%0d %0d..%0d longest %0d..%0d",
+                 cycle, g, u.rlo[g], u.rhi[g], u.ulo[g], u.uhi[g], u.rel1[g], u.rel0[g], u.rrlo[g], u.rrhi[g],
+                 u.llo[g], u.lhi[g]);
+    end
     if (u.skip || !u.valid) return;
     if (hold[p] ? !u.h1 : !u.h0) fail($sformatf("hold_%0d", p), $sformatf("port %0d: hold %0d", p, hold[p]));
     if (!v.check) begin
@@ -570,8 +597,15 @@ module tb_gate
       end
     end
 
-    // response of the access in flight
-    if (rsp_valid) begin
+    // response of the access in flight; the first edges come before the reset has settled
+    if (trace_port >= 0 && cycle >= trace_from && cycle <= trace_to) begin
+      if (cycle > 1 && tod_hist[cycle % 64] < tod_hist[(cycle - 1) % 64]) $display("trace %0d: step back", cycle);
+      if (req.valid) $display("trace %0d: request %s", cycle, access_text(access_now));
+      if (rsp_valid) $display("trace %0d: response 0x%08h err %0d", cycle, rsp_rdata, rsp_err);
+      if (event_pulse != 0) $display("trace %0d: event_o %b", cycle, event_pulse);
+      if (overrun != 0) $display("trace %0d: overrun_i %b", cycle, overrun);
+    end
+    if (rsp_valid && cycle > 2) begin
       if (!access_busy) begin
         fail("rsp_extra", "rsp_valid_o without an access");
       end else begin
@@ -599,7 +633,7 @@ module tb_gate
           cov_hold.sample();
         end
       end
-    end else if (!rst_n) begin
+    end else if (!rst_n && cycle > 2) begin
       if (hold != '0) fail("hold_reset", $sformatf("hold %b during reset", hold));
     end
 
@@ -650,8 +684,8 @@ module tb_gate
       end
       if (port_cfg[p].preempt_active != want_active[p] || port_cfg[p].wire_overhead != want_overhead[p]) begin
         if (cycle > m.settle_until) m.cfg_old = m.cfg.copy();
-        m.settle_until = cycle + SETTLE + LAG + 2;
-        m.loose_until = cycle + LAG + 2;
+        m.settle_until = cycle + SETTLE + lag + 2;
+        m.loose_until = cycle + lag + 2;
         m.cfg.active = want_active[p];
         m.cfg.overhead = want_overhead[p];
         port_cfg[p].preempt_active = want_active[p];
@@ -720,7 +754,7 @@ module tb_gate
   endtask
 
   task automatic settle();
-    wait_cycles(SETTLE + 2 * LAG + 8);
+    wait_cycles(SETTLE + 2 * lag + 8);
   endtask
 
   function automatic longint now_tod();
@@ -812,7 +846,7 @@ module tb_gate
     for (int p = 0; p < NUM_PORTS; p++) begin
       while (model[p].pend && cycle < limit) wait_cycles(16);
     end
-    wait_cycles(LAG + 4);
+    wait_cycles(lag + 4);
   endtask
 
   task automatic step_tod(input longint delta);
@@ -1591,6 +1625,11 @@ module tb_gate
       model[p].cfg_old.overhead = WIRE_OVERHEAD_RESET;
     end
     if (!$value$plusargs("TEST=%s", name)) name = "gate_regs";
+    void'($value$plusargs("TRACE_PORT=%d", trace_port));
+    void'($value$plusargs("LAG=%d", lag));
+    void'($value$plusargs("TRACE_GATE=%d", trace_gate));
+    void'($value$plusargs("TRACE_FROM=%d", trace_from));
+    void'($value$plusargs("TRACE_TO=%d", trace_to));
     repeat (5) @(negedge clk);
     for (int p = 0; p < NUM_PORTS; p++) model[p].core_reset(cycle);
     rst_n = 1'b1;
@@ -1622,6 +1661,7 @@ module tb_gate
     check_events();
 
     $display("%s: %0d cycles, %0d accesses, %0d failures", name, cycle, accesses_done, errors);
+    foreach (printed[key]) $display("failures of kind %s: %0d", key, printed[key]);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d failures", errors);
     $finish;

@@ -662,7 +662,7 @@
       else b.a0 = 1;
       b.span(b.hblo, b.hbhi, c.hold_bytes);
 
-      if (running && mode != 3) begin
+      if (running && mode < 3) begin
         longint k = (t - oper_start) / oper.cycle;
         start = oper_start + k * oper.cycle;
         j = oper.locate(t - start);
@@ -681,11 +681,13 @@
         longint open_at = INF;
         bit may_open = opens[g];
         bit may_closed = !opens[g];
-        if (mode == 3) begin
+        if (mode == 3 || mode == 4) begin
           may_open = frozen_may_open[g];
           may_closed = frozen_may_closed[g];
           close_at = cut;
           open_at = cut;
+          if (mode == 4 && pend_list.seg_gates[0][g])
+            close_at = (pend_list.close_rel[0][g] == INF) ? INF : cut + pend_list.close_rel[0][g];
         end else if (running) begin
           if (opens[g]) close_at = (oper.close_rel[j][g] == INF) ? INF : start + oper.close_rel[j][g];
           else open_at = (oper.open_rel[j][g] == INF) ? INF : start + oper.open_rel[j][g];
@@ -730,7 +732,7 @@
       // hold
       if (!c.active || !running) begin
         hold_now = 0;
-      end else if (mode == 3) begin
+      end else if (mode >= 3) begin
         if (frozen_may_hold) b.h1 = 1;
         if (frozen_may_nohold) b.h0 = 1;
         return;
@@ -764,8 +766,8 @@
           eval_one(b, t, cases[i], 3, c_lo);
           eval_one(b, t, cases[i], 3, c_hi);
           if (step_during_change) begin
-            eval_one(b, t, cases[i], 2, c_lo);
-            eval_one(b, t, cases[i], 2, c_hi);
+            eval_one(b, t, cases[i], 4, c_lo);
+            eval_one(b, t, cases[i], 4, c_hi);
           end
         end else begin
           if (t < t0_hi + GATE_WORK_NS + 16) begin
