@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+.
 ../../../rtl/lub_pkg.sv
 ../../../rtl/common/lub_ram_1r1w.sv
 ../../../rtl/common/lub_rr_arb.sv
