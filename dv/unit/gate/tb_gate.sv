@@ -6,9 +6,9 @@ module tb_gate
 
   `include "tb_gate_model.svh"
 
-  // the view may lag the model by the cycle of the tod sample and three cycles of pipeline; room
-  // and until_open may read lower than the model by 3 cycles x 3 ns at the rate plus 2 bytes of
-  // rounding, never higher than the model at the oldest of those cycles
+  // The view may lag the model by the cycle of the tod sample and three cycles of pipeline. Room and
+  // until_open may read lower than the model by 3 cycles x 3 ns at the rate plus 2 bytes of rounding,
+  // and never higher than the model at the oldest of those cycles.
   localparam int LAG_LIMIT = 4;
   localparam int EVENT_WINDOW = 24;
   localparam int SETTLE = 256;
@@ -76,7 +76,7 @@ module tb_gate
     forever #5 clk = ~clk;
   end
 
-  // +LAG=N widens the window for diagnosis only; the registered tests keep the limit
+  // +LAG=N widens the window, for diagnosis only
   int lag = LAG_LIMIT;
   gate_port_model model[NUM_PORTS];
   longint cycle;
@@ -242,7 +242,7 @@ module tb_gate
     endcase
   endfunction
 
-  // a write to a setting of the view: both values count until the pass has taken it
+  // a setting of the view, whose old and new values both count until the pass has taken it
   function automatic void setting_write(access_t a);
     gate_port_model m = model[a.port];
     if (cycle > m.settle_until) m.cfg_old = m.cfg.copy();
@@ -308,8 +308,8 @@ module tb_gate
     if (!mapped(a.offset)) expect_err = 1;
     else if (a.write && read_only(a.offset)) expect_err = 1;
     else if (a.write && list_register(a.offset)) begin
-      expect_err = u.pd1;
-      either_err = u.pd1 && u.pd0;
+      expect_err = u.pending_set;
+      either_err = u.pending_set && u.pending_clear;
     end else expect_err = 0;
     if (a.lenient) begin
       either_err = 1;
@@ -374,24 +374,24 @@ module tb_gate
         OFF_ALLOWANCE: want = m.cfg.allowance[31:0];
         OFF_STATUS: begin
           check_exact = 0;
-          if (!u.codes[rdata[3:0]] || (rdata[4] ? !u.pd1 : !u.pd0) || (rdata[5] ? !u.tk1 : !u.tk0) ||
+          if (!u.codes[rdata[3:0]] || (rdata[4] ? !u.pending_set : !u.pending_clear) || (rdata[5] ? !u.known_set : !u.known_clear) ||
               rdata[31:6] != 0)
             fail("status", $sformatf("%s: CHANGE_STATUS 0x%08h, codes %b pending %b%b time known %b%b",
-                                     what, rdata, u.codes, u.pd1, u.pd0, u.tk1, u.tk0));
+                                     what, rdata, u.codes, u.pending_set, u.pending_clear, u.known_set, u.known_clear));
         end
         OFF_OPER_STATE: begin
           bit bad = 0;
           check_exact = 0;
-          if (!u.any_entry && !u.ents[rdata[4:0]]) bad = 1;
-          if (rdata[8] ? !u.run1 : !u.run0) bad = 1;
-          if (rdata[9] ? !u.h1 : !u.h0) bad = 1;
-          if (rdata[10] ? !u.sp1 : !u.sp0) bad = 1;
-          if (!bits_allowed(rdata[23:16], u.op1, u.op0)) bad = 1;
+          if (!u.any_entry && !u.entries[rdata[4:0]]) bad = 1;
+          if (rdata[8] ? !u.running_set : !u.running_clear) bad = 1;
+          if (rdata[9] ? !u.hold_set : !u.hold_clear) bad = 1;
+          if (rdata[10] ? !u.step_set : !u.step_clear) bad = 1;
+          if (!bits_allowed(rdata[23:16], u.may_open, u.may_close)) bad = 1;
           if ((rdata & 32'hFF00_F8E0) != 0) bad = 1;
           if (bad)
             fail("oper_state", $sformatf(
                  "%s: OPER_STATE 0x%08h, entries %h running %b%b hold %b%b step %b%b gates open %h closed %h",
-                 what, rdata, u.ents, u.run1, u.run0, u.h1, u.h0, u.sp1, u.sp0, u.op1, u.op0));
+                 what, rdata, u.entries, u.running_set, u.running_clear, u.hold_set, u.hold_clear, u.step_set, u.step_clear, u.may_open, u.may_close));
         end
         OFF_OPER_BASE_LO, OFF_OPER_BASE_HI, OFF_OPER_CYCLE, OFF_OPER_LENGTH: begin
           bit hit = 0;
@@ -403,27 +403,27 @@ module tb_gate
         OFF_TIME_LO, OFF_TIME_HI: begin
           bit hit = 0;
           check_exact = 0;
-          foreach (u.cts[i]) begin
-            if (u.cts[i] < 0) hit = 1;
-            else if ((a.offset == OFF_TIME_LO ? u.cts[i][31:0] : u.cts[i][63:32]) == rdata) hit = 1;
+          foreach (u.change_times[i]) begin
+            if (u.change_times[i] < 0) hit = 1;
+            else if ((a.offset == OFF_TIME_LO ? u.change_times[i][31:0] : u.change_times[i][63:32]) == rdata) hit = 1;
           end
           if (!hit)
             fail("change_time", $sformatf("%s: 0x%08h, expected the change time %0d", what, rdata, m.change_time));
         end
         OFF_OVERRUNS: begin
           check_exact = 0;
-          if (rdata < u.ovlo[31:0] || rdata > u.ovhi[31:0])
-            fail("overruns", $sformatf("%s: GATE_OVERRUNS %0d, expected %0d..%0d", what, rdata, u.ovlo, u.ovhi));
+          if (rdata < u.overruns_low[31:0] || rdata > u.overruns_high[31:0])
+            fail("overruns", $sformatf("%s: GATE_OVERRUNS %0d, expected %0d..%0d", what, rdata, u.overruns_low, u.overruns_high));
         end
         OFF_SHORT: begin
           check_exact = 0;
-          if (!bits_allowed(rdata[7:0], u.sg1, u.sg0) || rdata[31:8] != 0)
+          if (!bits_allowed(rdata[7:0], u.short_set, u.short_clear) || rdata[31:8] != 0)
             fail("short_gates", $sformatf("%s: SHORT_GATES 0x%08h, may be set %b, may be clear %b",
-                                          what, rdata, u.sg1, u.sg0));
+                                          what, rdata, u.short_set, u.short_clear));
         end
         OFF_EVENTS: begin
           check_exact = 0;
-          if (!bits_allowed({4'h0, rdata[3:0]}, {4'h0, u.ev1}, {4'hF, u.ev0}) || rdata[31:4] != 0)
+          if (!bits_allowed({4'h0, rdata[3:0]}, {4'h0, u.events_set}, {4'hF, u.events_clear}) || rdata[31:4] != 0)
             fail("events", $sformatf("%s: GATE_EVENTS 0x%08h, expected 0x%0h", what, rdata, m.events));
         end
         default: begin
@@ -464,8 +464,8 @@ module tb_gate
       int g = trace_gate;
       $display("gate %0d tod %0d: design %0d room %0d until %0d relief %0d %0d longest %0d hold %0d | model %0d%0d room %0d..%0d until %0d..%0d relief %0d%0d %0d..%0d longest %0d..%0d hold %0d%0d pend %0d restart %0d frozen %0d",
                cycle, tod_hist[cycle % 64], v.open[g], room[g], until_open[g], v.relief[g], relief_room[g], longest[g],
-               hold[p], u.op1[g], u.op0[g], u.rlo[g], u.rhi[g], u.ulo[g], u.uhi[g], u.rel1[g], u.rel0[g], u.rrlo[g],
-               u.rrhi[g], u.llo[g], u.lhi[g], u.h1, u.h0, m.pend, m.restart, m.frozen);
+               hold[p], u.may_open[g], u.may_close[g], u.room_low[g], u.room_high[g], u.until_low[g], u.until_high[g], u.may_relief[g], u.may_no_relief[g], u.relief_low[g],
+               u.relief_high[g], u.longest_low[g], u.longest_high[g], u.hold_set, u.hold_clear, m.pend, m.restart, m.frozen);
     end else if (p == trace_port && cycle >= trace_from && cycle <= trace_to) begin
       $display("trace %0d tod %0d port %0d: check %0d open %b hold %0d relief %b", cycle, tod_hist[cycle % 64], p,
                v.check, v.open, hold[p], v.relief);
@@ -473,61 +473,61 @@ module tb_gate
         $display("trace %0d design gate %0d: room %0d until %0d relief_room %0d longest %0d", cycle, g, room[g],
                  until_open[g], relief_room[g], longest[g]);
       $display("trace %0d model: chk %0d%0d open %b closed %b hold %0d%0d skip %0d loose %0d pend %0d frozen %0d", cycle,
-               u.chk1, u.chk0, u.op1, u.op0, u.h1, u.h0, u.skip, u.loose, m.pend, m.frozen);
+               u.check_set, u.check_clear, u.may_open, u.may_close, u.hold_set, u.hold_clear, u.skip, u.loose, m.pend, m.frozen);
       for (int g = 0; g < NUM_PRIOS; g++)
         $display("trace %0d model gate %0d: room %0d..%0d until %0d..%0d relief %0d%0d %0d..%0d longest %0d..%0d",
-                 cycle, g, u.rlo[g], u.rhi[g], u.ulo[g], u.uhi[g], u.rel1[g], u.rel0[g], u.rrlo[g], u.rrhi[g],
-                 u.llo[g], u.lhi[g]);
+                 cycle, g, u.room_low[g], u.room_high[g], u.until_low[g], u.until_high[g], u.may_relief[g], u.may_no_relief[g], u.relief_low[g], u.relief_high[g],
+                 u.longest_low[g], u.longest_high[g]);
     end
     if (u.skip || !u.valid) return;
-    if (hold[p] ? !u.h1 : !u.h0) fail($sformatf("hold_%0d", p), $sformatf("port %0d: hold %0d", p, hold[p]));
+    if (hold[p] ? !u.hold_set : !u.hold_clear) fail($sformatf("hold_%0d", p), $sformatf("port %0d: hold %0d", p, hold[p]));
     if (!v.check) begin
-      if (!u.chk0) fail($sformatf("check_%0d", p), $sformatf("port %0d: check clear with ENABLE set", p));
+      if (!u.check_clear) fail($sformatf("check_%0d", p), $sformatf("port %0d: check clear with ENABLE set", p));
       if (v.open != '1) fail($sformatf("open_%0d", p), $sformatf("port %0d: open %b with check clear", p, v.open));
       return;
     end
-    if (!u.chk1) begin
+    if (!u.check_set) begin
       fail($sformatf("check_%0d", p), $sformatf("port %0d: check set with ENABLE clear", p));
       return;
     end
-    if (v.active ? !u.a1 : !u.a0) fail($sformatf("active_%0d", p), $sformatf("port %0d: active %0d", p, v.active));
-    if (hold_bytes < u.hblo || hold_bytes > u.hbhi)
+    if (v.active ? !u.active_set : !u.active_clear) fail($sformatf("active_%0d", p), $sformatf("port %0d: active %0d", p, v.active));
+    if (hold_bytes < u.hold_bytes_low || hold_bytes > u.hold_bytes_high)
       fail($sformatf("hold_bytes_%0d", p), $sformatf("port %0d: hold_bytes %0d, expected %0d..%0d", p,
-                                                     hold_bytes, u.hblo, u.hbhi));
+                                                     hold_bytes, u.hold_bytes_low, u.hold_bytes_high));
     for (int g = 0; g < NUM_PRIOS; g++) begin
       where = $sformatf("port %0d gate %0d", p, g);
       if (v.open[g]) begin
-        if (!u.op1[g]) begin
+        if (!u.may_open[g]) begin
           fail($sformatf("open_%0d", p), $sformatf("%s: open, model closed (until_open %0d..%0d)", where,
-                                                   u.ulo[g], u.uhi[g]));
+                                                   u.until_low[g], u.until_high[g]));
           continue;
         end
-        if (room[g] > u.rhi[g])
+        if (room[g] > u.room_high[g])
           fail($sformatf("room_high_%0d", p), $sformatf("%s: room %0d above the model %0d..%0d", where,
-                                                        room[g], u.rlo[g], u.rhi[g]));
-        else if (!u.loose && room[g] + u.slack < u.rlo[g])
+                                                        room[g], u.room_low[g], u.room_high[g]));
+        else if (!u.loose && room[g] + u.slack < u.room_low[g])
           fail($sformatf("room_low_%0d", p), $sformatf("%s: room %0d below the model %0d..%0d by more than %0d",
-                                                       where, room[g], u.rlo[g], u.rhi[g], u.slack));
+                                                       where, room[g], u.room_low[g], u.room_high[g], u.slack));
         if (until_open[g] != room[g])
           fail($sformatf("until_open_%0d", p), $sformatf("%s: open with until_open %0d and room %0d", where,
                                                          until_open[g], room[g]));
         if (!u.loose) begin
-          if (v.relief[g] && !u.rel1[g])
+          if (v.relief[g] && !u.may_relief[g])
             fail($sformatf("relief_%0d", p), $sformatf("%s: relief set, model clear", where));
-          else if (!v.relief[g] && !u.rel0[g])
+          else if (!v.relief[g] && !u.may_no_relief[g])
             fail($sformatf("relief_%0d", p), $sformatf("%s: relief clear, model set (room %0d..%0d)", where,
-                                                       u.rrlo[g], u.rrhi[g]));
-          else if (v.relief[g] && (relief_room[g] > u.rrhi[g] || relief_room[g] + 2 < u.rrlo[g]))
+                                                       u.relief_low[g], u.relief_high[g]));
+          else if (v.relief[g] && (relief_room[g] > u.relief_high[g] || relief_room[g] + 2 < u.relief_low[g]))
             fail($sformatf("relief_room_%0d", p), $sformatf("%s: relief_room %0d, model %0d..%0d", where,
-                                                            relief_room[g], u.rrlo[g], u.rrhi[g]));
+                                                            relief_room[g], u.relief_low[g], u.relief_high[g]));
         end
         if (!v.relief[g] && relief_room[g] != 0)
           fail($sformatf("relief_room_%0d", p), $sformatf("%s: relief_room %0d without relief", where,
                                                           relief_room[g]));
       end else begin
-        if (!u.op0[g]) begin
+        if (!u.may_close[g]) begin
           fail($sformatf("closed_%0d", p), $sformatf("%s: closed, model open (room %0d..%0d)", where,
-                                                     u.rlo[g], u.rhi[g]));
+                                                     u.room_low[g], u.room_high[g]));
           continue;
         end
         if (room[g] != 0)
@@ -535,16 +535,16 @@ module tb_gate
         if (v.relief[g] || relief_room[g] != 0)
           fail($sformatf("relief_closed_%0d", p), $sformatf("%s: closed with relief %0d relief_room %0d", where,
                                                             v.relief[g], relief_room[g]));
-        if (until_open[g] > u.uhi[g])
+        if (until_open[g] > u.until_high[g])
           fail($sformatf("until_high_%0d", p), $sformatf("%s: until_open %0d above the model %0d..%0d", where,
-                                                         until_open[g], u.ulo[g], u.uhi[g]));
-        else if (!u.loose && until_open[g] + u.slack < u.ulo[g])
+                                                         until_open[g], u.until_low[g], u.until_high[g]));
+        else if (!u.loose && until_open[g] + u.slack < u.until_low[g])
           fail($sformatf("until_low_%0d", p), $sformatf("%s: until_open %0d below the model %0d..%0d by more than %0d",
-                                                        where, until_open[g], u.ulo[g], u.uhi[g], u.slack));
+                                                        where, until_open[g], u.until_low[g], u.until_high[g], u.slack));
       end
-      if (longest[g] > u.lhi[g] || (!u.loose && longest[g] + 2 < u.llo[g]))
+      if (longest[g] > u.longest_high[g] || (!u.loose && longest[g] + 2 < u.longest_low[g]))
         fail($sformatf("longest_%0d", p), $sformatf("%s: longest %0d, model %0d..%0d", where, longest[g],
-                                                    u.llo[g], u.lhi[g]));
+                                                    u.longest_low[g], u.longest_high[g]));
     end
   endfunction
 
@@ -597,7 +597,7 @@ module tb_gate
       end
     end
 
-    // response of the access in flight; the first edges come before the reset has settled
+    // response of the access in flight, after the edges of the start
     if (trace_port >= 0 && cycle >= trace_from && cycle <= trace_to) begin
       if (cycle > 1 && tod_hist[cycle % 64] < tod_hist[(cycle - 1) % 64]) $display("trace %0d: step back", cycle);
       if (req.valid) $display("trace %0d: request %s", cycle, access_text(access_now));
@@ -629,7 +629,7 @@ module tb_gate
         void'(model[p].record(cycle, now));
         check_view(p);
         if (hold[p] && view[p].active) begin
-          cov_hold_rise = !model[p].history[(cycle - 1) % 64].h1;
+          cov_hold_rise = !model[p].history[(cycle - 1) % 64].hold_set;
           cov_hold.sample();
         end
       end
@@ -709,7 +709,7 @@ module tb_gate
     $finish;
   end
 
-  // ---------------------------------------------------------------- test helpers
+  // test helpers
 
   task automatic access(input bit write, input int p, input int offset, input int unsigned data,
                         output int unsigned rdata, output bit err, input bit [3:0] strb = 4'hF,
@@ -790,7 +790,7 @@ module tb_gate
     wr(p, OFF_CTRL, (admin_gates << 8) | 1);
   endtask
 
-  // a CONFIG_CHANGE; returns the code read back
+  // a CONFIG_CHANGE and the code read back
   task automatic change(input int p, output int code);
     int unsigned data;
     wr(p, OFF_CHANGE, 1);
@@ -909,7 +909,7 @@ module tb_gate
     return l;
   endfunction
 
-  // ---------------------------------------------------------------- tests
+  // tests
 
   task automatic test_regs();
     int unsigned data;
@@ -1235,7 +1235,7 @@ module tb_gate
     look(p, OFF_EVENTS);
     wr(p, OFF_EVENTS, 'h2);
     look(p, OFF_EVENTS);
-    // accepted, with a short interval past the length; then refused while pending
+    // accepted with a short interval past the length, then refused while pending
     wr(p, OFF_LENGTH, 3);
     wr(p, OFF_CYCLE, 64 + 100 + 64);
     wr(p, OFF_ENTRY + 8 * 3 + 4, 5);
@@ -1596,7 +1596,7 @@ module tb_gate
     run_for(4_000, 10'b00_0010_0000);
   endtask
 
-  // ---------------------------------------------------------------- main
+  // test selection
 
   initial begin
     string name;

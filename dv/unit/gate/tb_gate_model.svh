@@ -12,7 +12,7 @@
     int unsigned entry_word[GATE_ENTRIES];
     int unsigned interval[GATE_ENTRIES];
 
-    int nseg;
+    int segments;
     longint seg_start[GATE_ENTRIES];
     longint seg_end[GATE_ENTRIES];
     bit [NUM_PRIOS-1:0] seg_gates[GATE_ENTRIES];
@@ -39,7 +39,7 @@
         entry_word[i] = 0;
         interval[i]   = 0;
       end
-      nseg = 0;
+      segments = 0;
     endfunction
 
     function gate_list copy();
@@ -66,7 +66,7 @@
       cut = 0;
       extended = 0;
       short_last = 0;
-      nseg = 0;
+      segments = 0;
       if (length < 1 || length > GATE_ENTRIES || period < GATE_MIN_NS) return;
 
       // segments of one cycle
@@ -84,25 +84,25 @@
           stop = (offset + interval[i] < period) ? offset + interval[i] : period;
           if (offset + interval[i] > period) cut = 1;
         end
-        seg_start[nseg] = offset;
-        seg_end[nseg] = stop;
-        seg_gates[nseg] = entry_word[i][NUM_PRIOS-1:0];
-        seg_op[nseg] = op_of(entry_word[i]);
-        seg_entry[nseg] = i;
-        nseg++;
+        seg_start[segments] = offset;
+        seg_end[segments] = stop;
+        seg_gates[segments] = entry_word[i][NUM_PRIOS-1:0];
+        seg_op[segments] = op_of(entry_word[i]);
+        seg_entry[segments] = i;
+        segments++;
         offset += interval[i];
       end
-      if (seg_end[nseg-1] - seg_start[nseg-1] < 3) short_last = 1;
+      if (seg_end[segments-1] - seg_start[segments-1] < 3) short_last = 1;
 
       // hold state per segment, in the first cycle and in later ones
       end_state = 0;
-      for (int j = 0; j < nseg; j++) begin
+      for (int j = 0; j < segments; j++) begin
         if (seg_op[j] == OP_HOLD) end_state = 1;
         if (seg_op[j] == OP_RELEASE) end_state = 0;
       end
       for (int first = 0; first < 2; first++) begin
         state = (first == 0) ? 0 : end_state;
-        for (int j = 0; j < nseg; j++) begin
+        for (int j = 0; j < segments; j++) begin
           if (seg_op[j] == OP_HOLD) state = 1;
           if (seg_op[j] == OP_RELEASE) state = 0;
           hold_state[first][j] = state;
@@ -110,14 +110,14 @@
       end
 
       // runs after each segment
-      for (int j = 0; j < nseg; j++) begin
+      for (int j = 0; j < segments; j++) begin
         next_hold_rel[j] = INF;
         begin
           longint shift = 0;
           int k = j;
-          for (int s = 0; s < nseg; s++) begin
+          for (int s = 0; s < segments; s++) begin
             k++;
-            if (k == nseg) begin
+            if (k == segments) begin
               k = 0;
               shift += period;
             end
@@ -135,7 +135,7 @@
 
       // relief where an open run ends under hold and the release reopens the gate
       for (int first = 0; first < 2; first++) begin
-        for (int j = 0; j < nseg; j++) begin
+        for (int j = 0; j < segments; j++) begin
           for (int g = 0; g < NUM_PRIOS; g++) begin
             relief[first][j][g] = 0;
             relief_ns[first][j][g] = 0;
@@ -145,9 +145,9 @@
               close_seg = locate_rel(close_rel[j][g], same_cycle);
               if (hold_state[(same_cycle && first == 0) ? 0 : 1][close_seg]) begin
                 int k = close_seg;
-                for (int s = 0; s < nseg; s++) begin
+                for (int s = 0; s < segments; s++) begin
                   k++;
-                  if (k == nseg) k = 0;
+                  if (k == segments) k = 0;
                   if (seg_op[k] == OP_RELEASE) begin
                     if (seg_gates[k][g]) begin
                       relief[first][j][g] = 1;
@@ -166,15 +166,15 @@
       // longest open run, across the end of the cycle
       for (int g = 0; g < NUM_PRIOS; g++) begin
         int closed_seg = -1;
-        for (int j = 0; j < nseg; j++) if (!seg_gates[j][g]) closed_seg = j;
+        for (int j = 0; j < segments; j++) if (!seg_gates[j][g]) closed_seg = j;
         if (closed_seg < 0) begin
           longest_ns[g] = INF;
         end else begin
           longint run = 0;
           int k = closed_seg;
           longest_ns[g] = 0;
-          for (int s = 0; s < nseg; s++) begin
-            k = (k + 1) % nseg;
+          for (int s = 0; s < segments; s++) begin
+            k = (k + 1) % segments;
             if (seg_gates[k][g]) begin
               run += seg_end[k] - seg_start[k];
               if (run > longest_ns[g]) longest_ns[g] = run;
@@ -190,9 +190,9 @@
     function longint find(int j, int g, bit want);
       longint shift = 0;
       int k = j;
-      for (int s = 0; s < nseg; s++) begin
+      for (int s = 0; s < segments; s++) begin
         k++;
-        if (k == nseg) begin
+        if (k == segments) begin
           k = 0;
           shift += cycle;
         end
@@ -209,7 +209,7 @@
 
     function int locate(longint offset);
       int j = 0;
-      for (int k = 0; k < nseg; k++) if (seg_start[k] <= offset) j = k;
+      for (int k = 0; k < segments; k++) if (seg_start[k] <= offset) j = k;
       return j;
     endfunction
   endclass
@@ -248,7 +248,7 @@
       return (ns * rate_used()) >> GATE_RATE_FRAC_W;
     endfunction
 
-    // bytes at the rate less the allowance, saturated; a run that never ends reads all ones
+    // bytes at the rate less the allowance, saturated, and all ones for a run that never ends
     function longint view_bytes(longint ns);
       longint bytes;
       if (ns == INF) return BYTES_MAX;
@@ -261,19 +261,19 @@
 
   // what the view and the status registers may show in one cycle, as a union of cases
   class view_bounds;
-    bit chk1, chk0;
-    bit [NUM_PRIOS-1:0] op1, op0, rel1, rel0, sg1, sg0;
-    longint rlo[NUM_PRIOS], rhi[NUM_PRIOS];
-    longint ulo[NUM_PRIOS], uhi[NUM_PRIOS];
-    longint rrlo[NUM_PRIOS], rrhi[NUM_PRIOS];
-    longint llo[NUM_PRIOS], lhi[NUM_PRIOS];
-    bit h1, h0, a1, a0, run1, run0, sp1, sp0, pd1, pd0, tk1, tk0;
-    longint hblo, hbhi;
-    bit [GATE_ENTRIES-1:0] ents;
+    bit check_set, check_clear;
+    bit [NUM_PRIOS-1:0] may_open, may_close, may_relief, may_no_relief, short_set, short_clear;
+    longint room_low[NUM_PRIOS], room_high[NUM_PRIOS];
+    longint until_low[NUM_PRIOS], until_high[NUM_PRIOS];
+    longint relief_low[NUM_PRIOS], relief_high[NUM_PRIOS];
+    longint longest_low[NUM_PRIOS], longest_high[NUM_PRIOS];
+    bit hold_set, hold_clear, active_set, active_clear, running_set, running_clear, step_set, step_clear, pending_set, pending_clear, known_set, known_clear;
+    longint hold_bytes_low, hold_bytes_high;
+    bit [GATE_ENTRIES-1:0] entries;
     bit any_entry;
     bit [15:0] codes;
-    bit [3:0] ev1, ev0;
-    longint ovlo, ovhi;
+    bit [3:0] events_set, events_clear;
+    longint overruns_low, overruns_high;
     longint slack;
     bit loose;
     bit skip;
@@ -281,34 +281,34 @@
     gate_list opers[$];
     gate_list admins[$];
     longint times[$];
-    longint cts[$];
+    longint change_times[$];
 
     function new();
       clear();
     endfunction
 
     function void clear();
-      {chk1, chk0, h1, h0, a1, a0, run1, run0, sp1, sp0, pd1, pd0, tk1, tk0} = '0;
-      {op1, op0, rel1, rel0, sg1, sg0} = '0;
+      {check_set, check_clear, hold_set, hold_clear, active_set, active_clear, running_set, running_clear, step_set, step_clear, pending_set, pending_clear, known_set, known_clear} = '0;
+      {may_open, may_close, may_relief, may_no_relief, short_set, short_clear} = '0;
       for (int g = 0; g < NUM_PRIOS; g++) begin
-        rlo[g] = INF;
-        rhi[g] = -1;
-        ulo[g] = INF;
-        uhi[g] = -1;
-        rrlo[g] = INF;
-        rrhi[g] = -1;
-        llo[g] = INF;
-        lhi[g] = -1;
+        room_low[g] = INF;
+        room_high[g] = -1;
+        until_low[g] = INF;
+        until_high[g] = -1;
+        relief_low[g] = INF;
+        relief_high[g] = -1;
+        longest_low[g] = INF;
+        longest_high[g] = -1;
       end
-      hblo = INF;
-      hbhi = -1;
-      ents = '0;
+      hold_bytes_low = INF;
+      hold_bytes_high = -1;
+      entries = '0;
       any_entry = 0;
       codes = '0;
-      ev1 = '0;
-      ev0 = '0;
-      ovlo = INF;
-      ovhi = -1;
+      events_set = '0;
+      events_clear = '0;
+      overruns_low = INF;
+      overruns_high = -1;
       slack = 0;
       loose = 0;
       skip = 0;
@@ -316,7 +316,7 @@
       opers.delete();
       admins.delete();
       times.delete();
-      cts.delete();
+      change_times.delete();
     endfunction
 
     function void span(ref longint lo, ref longint hi, input longint value);
@@ -325,56 +325,56 @@
     endfunction
 
     function void merge(view_bounds o);
-      chk1 |= o.chk1;
-      chk0 |= o.chk0;
-      op1 |= o.op1;
-      op0 |= o.op0;
-      rel1 |= o.rel1;
-      rel0 |= o.rel0;
-      sg1 |= o.sg1;
-      sg0 |= o.sg0;
-      h1 |= o.h1;
-      h0 |= o.h0;
-      a1 |= o.a1;
-      a0 |= o.a0;
-      run1 |= o.run1;
-      run0 |= o.run0;
-      sp1 |= o.sp1;
-      sp0 |= o.sp0;
-      pd1 |= o.pd1;
-      pd0 |= o.pd0;
-      tk1 |= o.tk1;
-      tk0 |= o.tk0;
+      check_set |= o.check_set;
+      check_clear |= o.check_clear;
+      may_open |= o.may_open;
+      may_close |= o.may_close;
+      may_relief |= o.may_relief;
+      may_no_relief |= o.may_no_relief;
+      short_set |= o.short_set;
+      short_clear |= o.short_clear;
+      hold_set |= o.hold_set;
+      hold_clear |= o.hold_clear;
+      active_set |= o.active_set;
+      active_clear |= o.active_clear;
+      running_set |= o.running_set;
+      running_clear |= o.running_clear;
+      step_set |= o.step_set;
+      step_clear |= o.step_clear;
+      pending_set |= o.pending_set;
+      pending_clear |= o.pending_clear;
+      known_set |= o.known_set;
+      known_clear |= o.known_clear;
       for (int g = 0; g < NUM_PRIOS; g++) begin
-        if (o.rhi[g] >= 0) begin
-          span(rlo[g], rhi[g], o.rlo[g]);
-          span(rlo[g], rhi[g], o.rhi[g]);
+        if (o.room_high[g] >= 0) begin
+          span(room_low[g], room_high[g], o.room_low[g]);
+          span(room_low[g], room_high[g], o.room_high[g]);
         end
-        if (o.uhi[g] >= 0) begin
-          span(ulo[g], uhi[g], o.ulo[g]);
-          span(ulo[g], uhi[g], o.uhi[g]);
+        if (o.until_high[g] >= 0) begin
+          span(until_low[g], until_high[g], o.until_low[g]);
+          span(until_low[g], until_high[g], o.until_high[g]);
         end
-        if (o.rrhi[g] >= 0) begin
-          span(rrlo[g], rrhi[g], o.rrlo[g]);
-          span(rrlo[g], rrhi[g], o.rrhi[g]);
+        if (o.relief_high[g] >= 0) begin
+          span(relief_low[g], relief_high[g], o.relief_low[g]);
+          span(relief_low[g], relief_high[g], o.relief_high[g]);
         end
-        if (o.lhi[g] >= 0) begin
-          span(llo[g], lhi[g], o.llo[g]);
-          span(llo[g], lhi[g], o.lhi[g]);
+        if (o.longest_high[g] >= 0) begin
+          span(longest_low[g], longest_high[g], o.longest_low[g]);
+          span(longest_low[g], longest_high[g], o.longest_high[g]);
         end
       end
-      if (o.hbhi >= 0) begin
-        span(hblo, hbhi, o.hblo);
-        span(hblo, hbhi, o.hbhi);
+      if (o.hold_bytes_high >= 0) begin
+        span(hold_bytes_low, hold_bytes_high, o.hold_bytes_low);
+        span(hold_bytes_low, hold_bytes_high, o.hold_bytes_high);
       end
-      ents |= o.ents;
+      entries |= o.entries;
       any_entry |= o.any_entry;
       codes |= o.codes;
-      ev1 |= o.ev1;
-      ev0 |= o.ev0;
-      if (o.ovhi >= 0) begin
-        span(ovlo, ovhi, o.ovlo);
-        span(ovlo, ovhi, o.ovhi);
+      events_set |= o.events_set;
+      events_clear |= o.events_clear;
+      if (o.overruns_high >= 0) begin
+        span(overruns_low, overruns_high, o.overruns_low);
+        span(overruns_low, overruns_high, o.overruns_high);
       end
       if (o.slack > slack) slack = o.slack;
       loose |= o.loose;
@@ -383,7 +383,7 @@
       foreach (o.opers[i]) opers.push_back(o.opers[i]);
       foreach (o.admins[i]) admins.push_back(o.admins[i]);
       foreach (o.times[i]) times.push_back(o.times[i]);
-      foreach (o.cts[i]) cts.push_back(o.cts[i]);
+      foreach (o.change_times[i]) change_times.push_back(o.change_times[i]);
     endfunction
   endclass
 
@@ -417,7 +417,7 @@
     bit frozen;
     bit [NUM_PRIOS-1:0] frozen_may_open, frozen_may_closed;
     bit frozen_may_hold, frozen_may_nohold;
-    bit [GATE_ENTRIES-1:0] frozen_ents;
+    bit [GATE_ENTRIES-1:0] frozen_entries;
     bit step_during_change;
 
     int code;
@@ -433,7 +433,7 @@
     bit [NUM_PRIOS-1:0] recent_closed[8];
     bit recent_hold[8];
     bit recent_nohold[8];
-    bit [GATE_ENTRIES-1:0] recent_ents[8];
+    bit [GATE_ENTRIES-1:0] recent_entries[8];
 
     string failures[$];
     bit exact;
@@ -483,12 +483,12 @@
         recent_closed[i] = 0;
         recent_hold[i] = 0;
         recent_nohold[i] = 1;
-        recent_ents[i] = 0;
+        recent_entries[i] = 0;
       end
       last_cycle = cycle;
     endfunction
 
-    // lead and change time of section 5
+    // lead and change time
     function longint lead(gate_cfg c);
       longint bytes = 9216 + c.overhead + (du ? 8 * CELL_BYTES : 2 * CELL_BYTES) + c.allowance;
       longint rate = c.rate_used();
@@ -508,7 +508,7 @@
       failures.push_back(text);
     endfunction
 
-    // a CONFIG_CHANGE with [0]=1 seen at a tod between t_lo and t_hi; returns the code
+    // the code of a CONFIG_CHANGE with [0]=1 seen at a tod between t_lo and t_hi
     function int config_change(longint t_lo, longint t_hi);
       int result;
       bit bad_interval = 0;
@@ -574,7 +574,7 @@
       if (ran) oper_unknown = 1;
     endfunction
 
-    // one core cycle at tod t; returns a bit mask of the events it raised
+    // one core cycle at tod t, with the events it raised
     function bit [3:0] advance(longint cycle, longint t, longint t_prev, bit first);
       bit [3:0] raised = 0;
       bit step = !first && (t < t_prev || t - t_prev > GATE_STEP_NS);
@@ -596,13 +596,13 @@
             frozen_may_closed = 0;
             frozen_may_hold = 0;
             frozen_may_nohold = 0;
-            frozen_ents = 0;
+            frozen_entries = 0;
             for (int i = 0; i < (exact ? 1 : 6); i++) begin
               frozen_may_open |= recent_open[i];
               frozen_may_closed |= recent_closed[i];
               frozen_may_hold |= recent_hold[i];
               frozen_may_nohold |= recent_nohold[i];
-              frozen_ents |= recent_ents[i];
+              frozen_entries |= recent_entries[i];
             end
           end
           start_timing(t, t);
@@ -649,18 +649,18 @@
 
       if (slack > b.slack) b.slack = slack;
       if (!c.enable) begin
-        b.chk0 = 1;
-        b.op1 = '1;
-        b.sg0 = '1;
-        b.h0 = 1;
-        b.run0 = 1;
+        b.check_clear = 1;
+        b.may_open = '1;
+        b.short_clear = '1;
+        b.hold_clear = 1;
+        b.running_clear = 1;
         b.any_entry = 1;
         return;
       end
-      b.chk1 = 1;
-      if (c.active) b.a1 = 1;
-      else b.a0 = 1;
-      b.span(b.hblo, b.hbhi, c.hold_bytes);
+      b.check_set = 1;
+      if (c.active) b.active_set = 1;
+      else b.active_clear = 1;
+      b.span(b.hold_bytes_low, b.hold_bytes_high, c.hold_bytes);
 
       if (running && mode < 3) begin
         longint k = (t - oper_start) / oper.cycle;
@@ -668,13 +668,13 @@
         j = oper.locate(t - start);
         first = (k == 0) ? 0 : 1;
         opens = oper.seg_gates[j];
-        b.ents[oper.seg_entry[j]] = 1;
+        b.entries[oper.seg_entry[j]] = 1;
       end else begin
         opens = c.admin_gates;
         if (!running) b.any_entry = 1;
       end
-      if (running) b.run1 = 1;
-      else b.run0 = 1;
+      if (running) b.running_set = 1;
+      else b.running_clear = 1;
 
       for (int g = 0; g < NUM_PRIOS; g++) begin
         longint close_at = INF;
@@ -705,27 +705,27 @@
         end
         if (may_open) begin
           longint room = c.view_bytes((close_at == INF) ? INF : close_at - t - GATE_MARGIN_NS);
-          b.op1[g] = 1;
-          b.span(b.rlo[g], b.rhi[g], room);
+          b.may_open[g] = 1;
+          b.span(b.room_low[g], b.room_high[g], room);
           if (mode == 0 && running && oper.relief[first][j][g]) begin
-            b.rel1[g] = 1;
-            b.span(b.rrlo[g], b.rrhi[g], c.view_bytes(oper.relief_ns[first][j][g]));
+            b.may_relief[g] = 1;
+            b.span(b.relief_low[g], b.relief_high[g], c.view_bytes(oper.relief_ns[first][j][g]));
           end else begin
-            b.rel0[g] = 1;
+            b.may_no_relief[g] = 1;
           end
         end
         if (may_closed) begin
-          b.op0[g] = 1;
-          b.span(b.ulo[g], b.uhi[g], c.view_bytes((open_at == INF) ? INF : open_at - t - GATE_MARGIN_NS));
+          b.may_close[g] = 1;
+          b.span(b.until_low[g], b.until_high[g], c.view_bytes((open_at == INF) ? INF : open_at - t - GATE_MARGIN_NS));
         end
         if (running) begin
           longint run = oper.longest_ns[g];
-          b.span(b.llo[g], b.lhi[g], c.view_bytes((run == INF) ? INF : run - GATE_MARGIN_NS));
-          if (run != INF && c.to_bytes(run) < 9216 + c.overhead + c.allowance) b.sg1[g] = 1;
-          else b.sg0[g] = 1;
+          b.span(b.longest_low[g], b.longest_high[g], c.view_bytes((run == INF) ? INF : run - GATE_MARGIN_NS));
+          if (run != INF && c.to_bytes(run) < 9216 + c.overhead + c.allowance) b.short_set[g] = 1;
+          else b.short_clear[g] = 1;
         end else begin
-          b.span(b.llo[g], b.lhi[g], BYTES_MAX);
-          b.sg0[g] = 1;
+          b.span(b.longest_low[g], b.longest_high[g], BYTES_MAX);
+          b.short_clear[g] = 1;
         end
       end
 
@@ -733,8 +733,8 @@
       if (!c.active || !running) begin
         hold_now = 0;
       end else if (mode >= 3) begin
-        if (frozen_may_hold) b.h1 = 1;
-        if (frozen_may_nohold) b.h0 = 1;
+        if (frozen_may_hold) b.hold_set = 1;
+        if (frozen_may_nohold) b.hold_clear = 1;
         return;
       end else if (oper.hold_state[first][j]) begin
         hold_now = 1;
@@ -744,8 +744,8 @@
         if (t >= rise - 4 && t < rise + 1) hold_either = 1;
       end
       if ((mode == 1 || mode == 2) && c.active && t + c.hold_advance + 4 >= cut) hold_either = 1;
-      if (hold_now || hold_either) b.h1 = 1;
-      if (!hold_now || hold_either) b.h0 = 1;
+      if (hold_now || hold_either) b.hold_set = 1;
+      if (!hold_now || hold_either) b.hold_clear = 1;
     endfunction
 
     // every case of this cycle, into a record of the history
@@ -787,34 +787,34 @@
         recent_closed[i] = recent_closed[i-1];
         recent_hold[i] = recent_hold[i-1];
         recent_nohold[i] = recent_nohold[i-1];
-        recent_ents[i] = recent_ents[i-1];
+        recent_entries[i] = recent_entries[i-1];
       end
-      recent_open[0] = b.op1;
-      recent_closed[0] = b.op0;
-      recent_hold[0] = b.h1;
-      recent_nohold[0] = b.h0;
-      recent_ents[0] = b.ents;
+      recent_open[0] = b.may_open;
+      recent_closed[0] = b.may_close;
+      recent_hold[0] = b.hold_set;
+      recent_nohold[0] = b.hold_clear;
+      recent_entries[0] = b.entries;
 
       // status registers
       b.codes[code] = 1;
-      if (pend && !restart) b.pd1 = 1;
-      else if (pend) {b.pd1, b.pd0} = 2'b11;
-      else b.pd0 = 1;
+      if (pend && !restart) b.pending_set = 1;
+      else if (pend) {b.pending_set, b.pending_clear} = 2'b11;
+      else b.pending_clear = 1;
       if (pend && !restart) begin
-        if (t < t0_hi + GATE_WORK_NS + 16) b.tk0 = 1;
-        b.tk1 = 1;
+        if (t < t0_hi + GATE_WORK_NS + 16) b.known_clear = 1;
+        b.known_set = 1;
       end else begin
-        {b.tk1, b.tk0} = 2'b11;
+        {b.known_set, b.known_clear} = 2'b11;
       end
-      if (frozen && restart) b.sp1 = 1;
-      else if (frozen) {b.sp1, b.sp0} = 2'b11;
-      else b.sp0 = 1;
-      if (frozen) b.ents |= frozen_ents;
-      b.ev1 = events;
-      b.ev0 = ~events;
-      b.ovlo = overruns;
-      b.ovhi = overruns;
-      b.cts.push_back(pend ? (pinned ? c_lo : -1) : change_time);
+      if (frozen && restart) b.step_set = 1;
+      else if (frozen) {b.step_set, b.step_clear} = 2'b11;
+      else b.step_clear = 1;
+      if (frozen) b.entries |= frozen_entries;
+      b.events_set = events;
+      b.events_clear = ~events;
+      b.overruns_low = overruns;
+      b.overruns_high = overruns;
+      b.change_times.push_back(pend ? (pinned ? c_lo : -1) : change_time);
       b.opers.push_back(oper);
       b.admins.push_back(admin);
       return b;
