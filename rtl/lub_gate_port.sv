@@ -37,6 +37,7 @@ module lub_gate_port
     output logic              [        TOD_W-1:0]   change_time_o,
     output logic              [    NUM_PRIOS-1:0]   short_gates_o,
     output logic                                    changed_o,
+    output logic                                    wire_ready_o,
     output logic                                    change_done_o,
     // remainder unit
     output logic                                    rem_req_o,
@@ -56,6 +57,7 @@ module lub_gate_port
     input  lub_gate_result_t                        fetch_result_i,
     // pass
     output logic                                    pass_req_o,
+    output logic                                    pass_urgent_o,
     output logic                                    pass_bank_o,
     input  logic                                    pass_gnt_i,
     input  logic                                    pass_done_i,
@@ -67,6 +69,7 @@ module lub_gate_port
 );
 
   localparam int unsigned HALF_W = TOD_W / 2;
+  localparam int unsigned LATE_W = 12;
   localparam int unsigned LEAD_W = GATE_NS_W + 2;
   localparam int unsigned WIRE_BYTES = MAX_FRAME_BYTES + FIFO_BYTES;
   localparam int unsigned WIRE_W = 17;
@@ -126,6 +129,7 @@ module lub_gate_port
   logic                                   job_need_q;
   logic                                   wire_need_q;
   logic      [    GATE_NS_W-1:0]          wire_ns_q;
+  logic                                   wire_ready_q;
   logic      [  GATE_RATE_W-1:0]          rate_seen_q;
   logic      [ GATE_BYTES_W-1:0]          allowance_seen_q;
   logic      [              7:0]          overhead_seen_q;
@@ -147,6 +151,7 @@ module lub_gate_port
   logic                                   want_current;
   fetch_kind_e                            fetch_kind;
   logic                                   fetch_back;
+  logic                                   stalled;
 
   // distance to the change or restart time
   logic      [HALF_W:0]                   cut_lo_q;
@@ -165,7 +170,8 @@ module lub_gate_port
   logic                                   cycle_cross;
   logic                                   entry_cross;
   logic      [              6:0]          over_cycle;
-  logic      [              6:0]          over_entry;
+  logic      [       LATE_W-1:0]          over_entry;
+  logic      [       LATE_W-1:0]          late_q;
   logic                                   take_bank;
   lub_gate_entry_t                        take_first;
   logic      [    GATE_NS_W-1:0]          take_cycle;
@@ -243,7 +249,7 @@ module lub_gate_port
   assign entry_cross = has_next_q && (left_next_q[GATE_NS_W-1:7] == '0)
       && (left_next_q[6:0] <= delta_i);
   assign over_cycle = delta_i - left_cycle_q[6:0];
-  assign over_entry = delta_i - left_next_q[6:0];
+  assign over_entry = late_q + LATE_W'(delta_i) - LATE_W'(left_next_q[6:0]);
   assign left_entry = (has_next_q && left_next_q < left_cycle_q) ? left_next_q : left_cycle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,6 +259,7 @@ module lub_gate_port
       entry_q          <= '0;
       left_cycle_q     <= '0;
       left_next_q      <= '0;
+      late_q           <= '0;
       has_next_q       <= 1'b0;
       current_q        <= '0;
       current_result_q <= '0;
@@ -287,12 +294,16 @@ module lub_gate_port
             first_ok_q[fetch_bank_q]     <= 1'b1;
           end
           default: begin
-            if (running_q && fetch_bank_q == oper_bank_q && fetch_index_q == entry_q) begin
+            if (running_q && fetch_bank_q == oper_bank_q && fetch_index_q == entry_q && !stalled) begin
               current_result_q <= fetch_result_i;
               current_ok_q     <= 1'b1;
             end
           end
         endcase
+      end
+
+      if (change_i) begin
+        first_ok_q[pend_bank] <= 1'b0;
       end
 
       // a pass leaves the copies of its list stale
@@ -318,6 +329,7 @@ module lub_gate_port
         next_ok_q        <= 1'b0;
         left_cycle_q     <= take_cycle - GATE_NS_W'(cut_over);
         left_next_q      <= take_first.interval - GATE_NS_W'(cut_over);
+        late_q           <= '0;
         has_next_q       <= take_length > GATE_LEN_W'(1);
         hold_state_q     <= hold_after(1'b0, take_first.op);
         changed_o        <= 1'b1;
@@ -331,9 +343,18 @@ module lub_gate_port
           next_ok_q        <= 1'b0;
           left_cycle_q     <= cycle_i[oper_bank_q] - GATE_NS_W'(over_cycle);
           left_next_q      <= first_q[oper_bank_q].interval - GATE_NS_W'(over_cycle);
+          late_q           <= '0;
           has_next_q       <= oper_length > GATE_LEN_W'(1);
           hold_state_q     <= hold_after(hold_state_q, first_q[oper_bank_q].op);
+        end else if (entry_cross && !next_ok_q) begin
+          // Without the next entry the schedule waits and counts the time it is late, so that
+          // it catches up exactly. The rooms read zero meanwhile.
+          left_cycle_q <= left_cycle_q - GATE_NS_W'(delta_i);
+          left_next_q  <= '0;
+          late_q       <= over_entry[LATE_W-1] ? late_q : over_entry;
+          current_ok_q <= 1'b0;
         end else if (entry_cross) begin
+          late_q           <= '0;
           entry_q          <= entry_q + 1'b1;
           current_q        <= next_q;
           current_result_q <= next_result_q;
@@ -373,6 +394,7 @@ module lub_gate_port
       job_need_q       <= 1'b0;
       wire_need_q      <= 1'b1;
       wire_ns_q        <= '0;
+      wire_ready_q     <= 1'b0;
       rate_seen_q      <= '0;
       allowance_seen_q <= '0;
       overhead_seen_q  <= '0;
@@ -391,7 +413,9 @@ module lub_gate_port
       // the wire time and the stored bytes follow the rate, allowance and overhead
       if (params_moved) begin
         wire_need_q <= 1'b1;
-        pass_need_q[oper_bank_q] <= running_q;
+        if (running_q) begin
+          pass_need_q[oper_bank_q] <= 1'b1;
+        end
         if (pending_q) begin
           pass_need_q[pend_bank] <= 1'b1;
         end
@@ -427,7 +451,9 @@ module lub_gate_port
           end
         end
         JOB_WANT: begin
-          if (rem_gnt_i) begin
+          if (!rem_req_o) begin
+            job_q <= JOB_IDLE;
+          end else if (rem_gnt_i) begin
             job_q <= JOB_BUSY;
             if (job_wire_q) begin
               wire_need_q <= params_moved;
@@ -441,7 +467,8 @@ module lub_gate_port
             job_q <= JOB_IDLE;
             if (job_wire_q) begin
               if (!wire_need_q) begin
-                wire_ns_q <= rem_result_i[GATE_NS_W-1:0];
+                wire_ns_q    <= rem_result_i[GATE_NS_W-1:0];
+                wire_ready_q <= 1'b1;
               end
             end else if (!job_need_q && lead_stage_q == 2'd0 && (pending_q || restart_q)) begin
               known_q       <= 1'b1;
@@ -495,7 +522,9 @@ module lub_gate_port
     end
   end
 
-  assign rem_req_o = (job_q == JOB_WANT);
+  // a change time is asked for only while its change or restart is pending and X is in place
+  assign rem_req_o = (job_q == JOB_WANT)
+      && (job_wire_q || ((pending_q || restart_q) && enable_i && lead_stage_q == 2'd0));
   assign rem_wire_o = job_wire_q;
   assign wire_bytes = WIRE_W'(WIRE_BYTES) + WIRE_W'(wire_overhead_i) + WIRE_W'(allowance_i);
   assign rem_first_o = job_wire_q ? (TOD_W'(wire_bytes) << GATE_RATE_FRAC_W) : cut_time_q;
@@ -504,13 +533,16 @@ module lub_gate_port
 
   // passes, the pending list first
   assign pass_req_o = !pass_busy_q && (pass_need_q != '0);
+  assign pass_urgent_o = pending_q && pass_need_q[pend_bank];
+  assign wire_ready_o = wire_ready_q;
   assign pass_bank_o = pass_need_q[pend_bank] ? pend_bank : oper_bank_q;
 
   // reads: the next entry first, then entry 0 of either list, then the current entry again
   assign want_next = running_q && has_next_q && !next_ok_q;
   assign want_first = (!first_ok_q[oper_bank_q] && running_q && summary_ok_q[oper_bank_q])
       || (!first_ok_q[pend_bank] && pending_q && summary_ok_q[pend_bank]);
-  assign want_current = running_q && !current_ok_q && summary_ok_q[oper_bank_q];
+  assign stalled = has_next_q && left_next_q == '0;
+  assign want_current = running_q && !current_ok_q && !stalled && summary_ok_q[oper_bank_q];
 
   always_comb begin
     fetch_kind    = FETCH_CURRENT;
@@ -526,8 +558,9 @@ module lub_gate_port
     end
   end
 
-  // one read in flight, and none while a pass may still write the results asked for
-  assign fetch_req_o = !fetch_wait_q && !pass_busy_q && (want_next || want_first || want_current);
+  // One read in flight. A pass of the running list leaves each result word old or new, and the
+  // words read meanwhile are read again when it ends.
+  assign fetch_req_o = !fetch_wait_q && (want_next || want_first || want_current);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -558,7 +591,10 @@ module lub_gate_port
       end
       if (pass_done_i) begin
         summary_q[pass_done_bank_i]    <= pass_summary_i;
-        summary_ok_q[pass_done_bank_i] <= 1'b1;
+        summary_ok_q[pass_done_bank_i] <= !pass_need_q[pass_done_bank_i];
+      end
+      if (change_i) begin
+        summary_ok_q[pend_bank] <= 1'b0;
       end
     end
   end
@@ -591,7 +627,7 @@ module lub_gate_port
       .left_entry_i   (left_entry),
       .current_i      (current_q),
       .result_i       (current_result_q),
-      .result_ok_i    (current_ok_q),
+      .result_ok_i    (current_ok_q && !stalled),
       .hold_state_i   (hold_state_q),
       .oper_summary_i (summary_q[oper_bank_q]),
       .oper_ok_i      (summary_ok_q[oper_bank_q]),
@@ -617,13 +653,11 @@ module lub_gate_port
       summary_q[oper_bank_q].short_gates : '0;
 
   `LUB_ASSERT(EntryBelowLength, running_q |-> GATE_LEN_W'(entry_q) < oper_length)
-  `LUB_ASSERT(NextFetchedInTime, (running_q && !frozen_now && !take && entry_cross && !cycle_cross)
-                                 |-> next_ok_q)
+  `LUB_ASSERT(LateBelowInterval, (running_q && !frozen_now && !take && entry_cross && !cycle_cross
+                                  && next_ok_q) |-> GATE_NS_W'(over_entry) < next_q.interval)
   `LUB_ASSERT(SmallOverrun, take |-> (cut_lo_q[HALF_W-1:0] == '0
                                       || cut_lo_q[HALF_W-1:0] >= HALF_W'(-64)))
   `LUB_ASSERT(PassBeforeChange, take |-> summary_ok_q[take_bank])
-  `LUB_ASSERT(NoJobWithoutNeed, (job_q == JOB_WANT && !job_wire_q)
-                                |-> (pending_q || restart_q || !enable_i))
   `LUB_ASSERT_KNOWN(StateKnown, {running_q, pending_q, restart_q, entry_q, hold_o})
 
 endmodule
