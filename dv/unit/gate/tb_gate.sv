@@ -347,6 +347,13 @@ module tb_gate
           cov_change.sample();
           if (code != GATE_CHG_PENDING) expected_events[1].push_back(cycle);
           else begin
+            if (a.port == trace_port) begin
+              $display("trace %0d: port %0d list of %0d entries, base %0d, cycle %0d, change time %0d..%0d", cycle,
+                       a.port, m.pend_list.length, m.pend_list.base, m.pend_list.cycle, m.c_lo, m.c_hi);
+              for (int i = 0; i < int'(m.pend_list.length); i++)
+                $display("trace %0d: entry %0d gates %02h op %0d interval %0d", cycle, i,
+                         m.pend_list.entry_word[i][7:0], m.pend_list.entry_word[i][9:8], m.pend_list.interval[i]);
+            end
             cov_cut = m.pend_list.cut;
             cov_extended = m.pend_list.extended;
             cov_short_last = m.pend_list.short_last;
