@@ -1077,6 +1077,17 @@ module tb_gate
     end
     run_for(32_000, 10'b01_0000_0001);
     for (int p = 0; p < NUM_PORTS; p += 8) read_status_all(p);
+
+    // ENABLE cleared under the running list, then set again
+    wr(8, OFF_CTRL, 'h5A00);
+    settle();
+    look(8, OFF_OPER_STATE);
+    look(8, OFF_STATUS);
+    run_for(2_000, 10'b01_0000_0001);
+    enable(8, 'h3C);
+    settle();
+    look(8, OFF_OPER_STATE);
+    run_for(2_000, 10'b01_0000_0001);
   endtask
 
   task automatic test_cut();
@@ -1343,6 +1354,9 @@ module tb_gate
     longint base = now_tod() + 25_000;
     for (int p = 0; p < 3; p++) enable(p);
     enable(8);
+    enable(9);
+    wr(9, OFF_HOLD_ADVANCE, 300);
+    want_active[9] = 1;
     wr(0, OFF_HOLD_ADVANCE, 150);
     wr(1, OFF_HOLD_ADVANCE, 150);
     wr(2, OFF_HOLD_ADVANCE, 700);
@@ -1372,9 +1386,16 @@ module tb_gate
     set_entry(l, 0, 'h80, OP_HOLD, 500);
     set_entry(l, 1, 'h7F, OP_RELEASE, 1500);
     start_list(8, l);
+    // a release less than HOLD_ADVANCE before the next set-and-hold entry, so that hold stays up
+    l = make_list(4, base + 1300, 1500);
+    set_entry(l, 0, 'h80, OP_HOLD, 500);
+    set_entry(l, 1, 'h7F, OP_RELEASE, 100);
+    set_entry(l, 2, 'h7F, OP_SET, 100);
+    set_entry(l, 3, 'h80, OP_HOLD, 800);
+    start_list(9, l);
     learn_all();
     wait_changes();
-    run_for(12_000, 10'b01_0000_0111);
+    run_for(12_000, 10'b11_0000_0111);
     // ACTIVE off and on again
     want_active[0] = 0;
     run_for(4_000, 10'b00_0000_0001);
