@@ -7,42 +7,44 @@ module lub_gate_port_view
     parameter int unsigned MARGIN_SHIFT  = 7,
     parameter int unsigned RISE_EARLY_NS = 8
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // registers
-    input  logic                                 enable_i,
-    input  logic              [   NUM_PRIOS-1:0] admin_gates_i,
-    input  logic                                 active_i,
-    input  logic              [ GATE_RATE_W-1:0] rate_i,
-    input  logic              [GATE_BYTES_W-1:0] allowance_i,
-    input  logic              [   GATE_NS_W-1:0] hold_advance_i,
+    input  logic                                      enable_i,
+    input  logic              [        NUM_PRIOS-1:0] admin_gates_i,
+    input  logic                                      active_i,
+    input  logic              [      GATE_RATE_W-1:0] rate_i,
+    input  logic              [     GATE_BYTES_W-1:0] allowance_i,
+    input  logic              [        GATE_NS_W-1:0] hold_advance_i,
     input  logic              [GATE_HOLD_BYTES_W-1:0] hold_bytes_i,
     // schedule
-    input  logic                                 running_i,
-    input  logic                                 frozen_i,
-    input  logic                                 pending_i,
-    input  logic                                 restart_i,
-    input  logic                                 known_i,
-    input  logic                                 cut_ready_i,
-    input  logic              [   GATE_NS_W-1:0] cut_left_i,
-    input  logic              [   GATE_NS_W-1:0] left_entry_i,
+    input  logic                                      running_i,
+    input  logic                                      frozen_i,
+    input  logic                                      pending_i,
+    input  logic                                      restart_i,
+    input  logic                                      known_i,
+    input  logic                                      cut_ready_i,
+    input  logic              [        GATE_NS_W-1:0] cut_left_i,
+    input  logic              [        GATE_NS_W-1:0] left_entry_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // the interval of the current entry is the schedule's
-    input  lub_gate_entry_t                      current_i,
+    input  lub_gate_entry_t                           current_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lub_gate_result_t                     result_i,
-    input  logic                                 result_ok_i,
-    input  logic                                 hold_state_i,
+    input  lub_gate_result_t                          result_i,
+    input  logic                                      result_ok_i,
+    input  logic                                      hold_state_i,
+    input  logic                                      took_i,
+    input  logic                                      first_cycle_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // each list gives the view only part of its summary
-    input  lub_gate_summary_t                    oper_summary_i,
-    input  logic                                 oper_ok_i,
-    input  lub_gate_summary_t                    pend_summary_i,
+    input  lub_gate_summary_t                         oper_summary_i,
+    input  logic                                      oper_ok_i,
+    input  lub_gate_summary_t                         pend_summary_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                 pend_ok_i,
+    input  logic                                      pend_ok_i,
     // to the transmit unit and the MAC
-    output lub_gate_view_t                       view_o,
-    output logic                                 hold_o
+    output lub_gate_view_t                            view_o,
+    output logic                                      hold_o
 );
 
   localparam logic [GATE_RUN_W-1:0] RUN_MAX = '1;
@@ -58,6 +60,7 @@ module lub_gate_port_view
     logic enable;
     logic running;
     logic frozen;
+    logic first_cycle;
     logic pending;
     logic restart;
     logic known;
@@ -119,6 +122,7 @@ module lub_gate_port_view
   logic [GATE_RUN_W-1:0] bytes;
   logic [GATE_RUN_W-1:0] bytes_left_q;
   logic [GATE_RUN_W-1:0] bytes_cut_q;
+  logic cut_ok_q;
   logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] room_q;
   logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] until_q;
   logic [ADM_W-1:0] margin_q;
@@ -136,7 +140,10 @@ module lub_gate_port_view
   end
 
   // Hold compares one cycle after the schedule and so starts RISE_EARLY_NS early, which is
-  // allowed since hold may rise before HOLD_ADVANCE but not after it.
+  // allowed since hold may rise before HOLD_ADVANCE but not after it. The next set-and-hold start
+  // after an entry is also the next one after the entry that follows it unless that one sets
+  // hold itself, so the sum of the entry before carries hold across a short release entry.
+  // Right after a change the sum of the old list is dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_entry_q  <= '0;
@@ -151,7 +158,7 @@ module lub_gate_port_view
       to_rise_q     <= result_i.to_rise;
       cut_rise_q    <= cut_left_i;
       first_rise_q  <= pend_summary_i.first_rise;
-      rise_old_ok_q <= running_i && !frozen_i && result_ok_i && !hold_state_i;
+      rise_old_ok_q <= running_i && !frozen_i && result_ok_i;
       rise_new_ok_q <= running_i && !frozen_i && pending_i && known_i && cut_ready_i && pend_ok_i;
       rise_limit_q  <= RISE_W'(hold_advance_i) + RISE_W'(RISE_EARLY_NS);
     end
@@ -167,7 +174,7 @@ module lub_gate_port_view
       if (frozen_i) begin
         hold_d = hold_q;
       end else begin
-        hold_d = hold_state_i || rise_q || rise_new_q;
+        hold_d = hold_state_i || ((rise_q || rise_new_q) && !took_i);
       end
     end
   end
@@ -189,6 +196,7 @@ module lub_gate_port_view
   assign sample.enable = enable_i;
   assign sample.running = running_i;
   assign sample.frozen = frozen_i;
+  assign sample.first_cycle = first_cycle_i;
   assign sample.pending = pending_i;
   assign sample.restart = restart_i;
   assign sample.known = known_i;
@@ -240,10 +248,12 @@ module lub_gate_port_view
     if (!rst_ni) begin
       bytes_left_q <= '0;
       bytes_cut_q  <= '0;
+      cut_ok_q     <= 1'b0;
       sample3_q    <= '0;
       pair_q       <= 1'b0;
     end else if (prod_cut_q) begin
       bytes_cut_q <= prod_cut_ok_q ? bytes : '0;
+      cut_ok_q    <= prod_cut_ok_q;
       pair_q      <= 1'b1;
     end else begin
       bytes_left_q <= bytes;
@@ -275,8 +285,9 @@ module lub_gate_port_view
         if (!sample3_q.pending && !sample3_q.restart) begin
           room_q[g]  <= own;
           until_q[g] <= own;
-        end else if (sample3_q.pending && sample3_q.known
-                     && add_run(own, GATE_RUN_W'(1)) >= bytes_cut_q) begin
+        end else if (sample3_q.pending && sample3_q.known && cut_ok_q && add_run(
+                own, GATE_RUN_W'(1)
+            ) >= bytes_cut_q) begin
           room_q[g]  <= add_run(bytes_cut_q, pend_ok_i ? pend_summary_i.start_run[g] : '0);
           until_q[g] <= shorter;
         end else begin
@@ -295,7 +306,7 @@ module lub_gate_port_view
     end else begin
       margin_q <= ADM_W'((GATE_RATE_W'(rate_i) + GATE_RATE_W'((1 << MARGIN_SHIFT) - 1))
                          >> MARGIN_SHIFT);
-      admit_q  <= ADM_W'(allowance_i) + margin_q;
+      admit_q <= ADM_W'(allowance_i) + margin_q;
     end
   end
 
@@ -311,8 +322,12 @@ module lub_gate_port_view
         logic [GATE_BYTES_W-1:0] room;
         logic relief;
         room = (open_now[g] && sample4_q.open[g]) ? take_off(room_q[g], admit_q) : '0;
-        relief = open_now[g] && sample4_q.open[g] && sample4_q.running && !sample4_q.frozen && sample4_q.ok
-            && !sample4_q.pending && !sample4_q.restart && sample4_q.result.close_hold[g]
+        // The stored hold states are those of every cycle after the first, which starts with hold
+        // clear, so the first cycle of a list gives no relief.
+        relief = open_now[g] && sample4_q.open[g] && sample4_q.running && !sample4_q.frozen
+            && !sample4_q.first_cycle
+            && sample4_q.ok && !sample4_q.pending && !sample4_q.restart
+            && sample4_q.result.close_hold[g]
             && sample4_q.result.relief_run[g] != '0;
         if (!enable_i) begin
           view_o.room[g] <= '1;
@@ -330,10 +345,12 @@ module lub_gate_port_view
           view_o.room[g] <= room;
           view_o.until_open[g] <= open_now[g] ? room : take_off(until_q[g], admit_q);
           view_o.relief[g] <= relief;
-          view_o.relief_room[g] <= relief ?
-              take_off(sample4_q.result.relief_run[g], ADM_W'(allowance_i)) : '0;
-          view_o.longest[g] <= (running_i && oper_ok_i) ?
-              take_off(oper_summary_i.longest[g], admit_q) : '1;
+          view_o.relief_room[g] <= relief ? take_off(
+              sample4_q.result.relief_run[g], ADM_W'(allowance_i)
+          ) : '0;
+          view_o.longest[g] <= (running_i && oper_ok_i) ? take_off(
+              oper_summary_i.longest[g], admit_q
+          ) : '1;
         end
       end
     end
@@ -351,10 +368,13 @@ module lub_gate_port_view
 
   `LUB_ASSERT(OpenOnlyByList, view_o.check |-> (view_o.open & ~listed_q) == '0)
   `LUB_ASSERT(OpenWithoutCheck, !view_o.check |-> (view_o.open == '1 && view_o.relief == '0))
+  `LUB_ASSERT(LongestOpenWithoutList, (view_o.check && !$past(running_i)) |-> view_o.longest == '1)
+  `LUB_ASSERT(NoHoldWithoutList, hold_o |-> $past(running_i))
   `LUB_ASSERT(ReliefOnlyOpen, (view_o.relief & ~view_o.open) == '0)
   for (genvar g = 0; g < NUM_PRIOS; g++) begin : g_bounds
     `LUB_ASSERT(ClosedHasNoRoom, !view_o.open[g] |-> view_o.room[g] == '0)
-    `LUB_ASSERT(OpenUntilIsRoom, (view_o.check && view_o.open[g]) |-> view_o.until_open[g] == view_o.room[g])
+    `LUB_ASSERT(OpenUntilIsRoom,
+                (view_o.check && view_o.open[g]) |-> view_o.until_open[g] == view_o.room[g])
     `LUB_ASSERT(ReliefRoomOnlyRelief, !view_o.relief[g] |-> view_o.relief_room[g] == '0)
   end
   `LUB_ASSERT(HoldOnlyActive, hold_o |-> $past(PREEMPT_EN && active_i && enable_i && running_i))
