@@ -592,7 +592,7 @@ module tb_gate
 
     if (rst_n && modelling) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        automatic bit [3:0] raised = model[p].advance(cycle, now, previous, 0);
+        automatic bit [3:0] raised = model[p].advance(now, previous);
         for (int b = 0; b < 4; b++) if (raised[b]) expected_events[b].push_back(cycle);
         if (raised[2]) begin
           cov_back = now < previous;

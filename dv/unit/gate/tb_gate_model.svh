@@ -280,7 +280,6 @@
     bit valid;
     gate_list opers[$];
     gate_list admins[$];
-    longint times[$];
     longint change_times[$];
 
     function new();
@@ -315,7 +314,6 @@
       valid = 0;
       opers.delete();
       admins.delete();
-      times.delete();
       change_times.delete();
     endfunction
 
@@ -382,7 +380,6 @@
       valid |= o.valid;
       foreach (o.opers[i]) opers.push_back(o.opers[i]);
       foreach (o.admins[i]) admins.push_back(o.admins[i]);
-      foreach (o.times[i]) times.push_back(o.times[i]);
       foreach (o.change_times[i]) change_times.push_back(o.change_times[i]);
     endfunction
   endclass
@@ -426,7 +423,6 @@
     longint overruns;
 
     view_bounds history[HISTORY];
-    longint last_cycle;
 
     // exact gate and hold values of the recent cycles, for the state kept over a step
     bit [NUM_PRIOS-1:0] recent_open[8];
@@ -436,7 +432,6 @@
     bit [GATE_ENTRIES-1:0] recent_entries[8];
 
     string failures[$];
-    bit exact;
 
     function new(int port);
       this.port = port;
@@ -485,7 +480,6 @@
         recent_nohold[i] = 1;
         recent_entries[i] = 0;
       end
-      last_cycle = cycle;
     endfunction
 
     // lead and change time
@@ -498,10 +492,6 @@
     function longint first_start(longint x, longint b, longint t);
       if (b >= x) return b;
       return x + ((t - ((x - b) % t)) % t);
-    endfunction
-
-    function bit pending_any();
-      return pend;
     endfunction
 
     function void note(string text);
@@ -562,10 +552,6 @@
       return ok;
     endfunction
 
-    function bit enable_settled(longint cycle);
-      return cycle > settle_until;
-    endfunction
-
     function void clear_enable();
       running = 0;
       pend = 0;
@@ -575,10 +561,9 @@
     endfunction
 
     // one core cycle at tod t, with the events it raised
-    function bit [3:0] advance(longint cycle, longint t, longint t_prev, bit first);
+    function bit [3:0] advance(longint t, longint t_prev);
       bit [3:0] raised = 0;
-      bit step = !first && (t < t_prev || t - t_prev > GATE_STEP_NS);
-      last_cycle = cycle;
+      bit step = (t < t_prev || t - t_prev > GATE_STEP_NS);
       if (step && cfg.enable) begin
         events[2] = 1;
         raised[2] = 1;
@@ -597,7 +582,7 @@
             frozen_may_hold = 0;
             frozen_may_nohold = 0;
             frozen_entries = 0;
-            for (int i = 0; i < (exact ? 1 : 6); i++) begin
+            for (int i = 0; i < 6; i++) begin
               frozen_may_open |= recent_open[i];
               frozen_may_closed |= recent_closed[i];
               frozen_may_hold |= recent_hold[i];
@@ -754,7 +739,6 @@
       gate_cfg cases[$];
       b.clear();
       b.valid = 1;
-      b.times.push_back(t);
       cases.push_back(cfg);
       if (cycle <= settle_until) cases.push_back(cfg_old);
       foreach (cases[i]) begin
