@@ -1690,6 +1690,9 @@ module tb_gate
 
     $display("%s: %0d cycles, %0d accesses, %0d failures", name, cycle, accesses_done, errors);
     foreach (printed[key]) $display("failures of kind %s: %0d", key, printed[key]);
+    $display("coverage: accesses %0.1f %%, changes %0.1f %%, steps %0.1f %%, hold %0.1f %%, lists %0.1f %%",
+             cov_access.get_coverage(), cov_change.get_coverage(), cov_step.get_coverage(),
+             cov_hold.get_coverage(), cov_list.get_coverage());
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d failures", errors);
     $finish;
