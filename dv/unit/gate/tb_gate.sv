@@ -604,7 +604,7 @@ module tb_gate
       end
     end
 
-    // response of the access in flight, after the edges of the start
+    // trace
     if (trace_port >= 0 && cycle >= trace_from && cycle <= trace_to) begin
       if (cycle > 1 && tod_hist[cycle % 64] < tod_hist[(cycle - 1) % 64]) $display("trace %0d: step back", cycle);
       if (req.valid) $display("trace %0d: request %s", cycle, access_text(access_now));
@@ -612,6 +612,7 @@ module tb_gate
       if (event_pulse != 0) $display("trace %0d: event_o %b", cycle, event_pulse);
       if (overrun != 0) $display("trace %0d: overrun_i %b", cycle, overrun);
     end
+    // response of the access in flight, after the edges of the start
     if (rsp_valid && cycle > 2) begin
       if (!access_busy) begin
         fail("rsp_extra", "rsp_valid_o without an access");
