@@ -1,7 +1,7 @@
 Lubumbashi-TM interface specification
 =====================================
 
-Lubumbashi-TM is a store-and-forward shared-buffer traffic manager for a 5G fronthaul aggregator. Eight 25GbE radio-unit (RU) ports and two 100GbE distributed-unit (DU) ports share a buffer of 16,384 cells of 128 bytes (2 MiB). Frames from the RU ports go up to the DU ports (uplink), and frames from the DU ports go down to the RU ports (downlink, the only direction with multicast). Each egress port has two transmit streams for frame preemption (IEEE 802.1Qbu), express and preemptable, which the MAC merge sublayer of IEEE 802.3br joins on the link. Fragmentation, reassembly and verification stay in the MAC. The block runs on one core clock of 400 MHz, and its registers sit on an APB4 port with a clock of its own.
+Lubumbashi-TM is a store-and-forward shared-buffer traffic manager for a 5G fronthaul aggregator. Eight 25GbE radio-unit (RU) ports and two 100GbE distributed-unit (DU) ports share a buffer of 16,384 cells of 128 bytes (2 MiB). Frames from the RU ports go up to the DU ports (uplink), and frames from the DU ports go down to the RU ports (downlink, the only direction with multicast). Each egress port has two transmit streams for frame preemption (IEEE 802.1Qbu), express and preemptable, which the MAC merge sublayer of IEEE 802.3br joins on the link. Fragmentation, reassembly and verification stay in the MAC. Each egress port can also run a gate control list of IEEE 802.1Qbv against the time of day, which gives chosen priorities windows of the wire to themselves. The block runs on one core clock of 400 MHz, and its registers sit on an APB4 port with a clock of its own.
 
 This document specifies what is seen at the ports and registers, completely enough for a model and tests to be written from it. The register map is in the section Registers, included at the end.
 
@@ -34,7 +34,7 @@ Every egress port sends on two streams of the same width: the express stream (``
 Top-level signals
 -----------------
 
-All stream, pause and XOFF signals are synchronous to ``clk_i``. Array signals carry one element per port, RU ports as ``ru_*[0..7]`` and DU ports as ``du_*[0..1]`` (port 8 + index).
+All stream, pause, XOFF, time and hold signals are synchronous to ``clk_i``. Array signals carry one element per port, RU ports as ``ru_*[0..7]`` and DU ports as ``du_*[0..1]`` (port 8 + index).
 
 .. list-table::
    :header-rows: 1
@@ -132,6 +132,14 @@ All stream, pause and XOFF signals are synchronous to ``clk_i``. Array signals c
      - out
      - 8
      - Bit p requests the MAC to send PFC XOFF for ingress priority (class) p.
+   * - tod_i
+     - in
+     - 64
+     - Time of day in nanoseconds from the PTP servo, sampled in every core cycle (see Time-aware gates).
+   * - ru_hold_o, du_hold_o
+     - out
+     - 1
+     - Hold request of the port to its MAC merge sublayer, the hold of IEEE 802.3br (see Hold).
    * - pclk_i
      - in
      - 1
@@ -174,8 +182,11 @@ Build parameters
    * - PREEMPT_EN
      - 1
      - The preemptable streams are removed. Their tvalid outputs are held low, and every queue uses the express stream.
+   * - GATE_EN
+     - 1
+     - The time-aware gates are removed. Every gate is open, no frame is checked against a schedule, and the hold outputs are held low.
 
-The registers of a removed feature read as zero and ignore writes.
+The registers of a removed feature read as zero and ignore writes. The lean build has all five parameters at 0.
 
 Clocks and resets
 -----------------
@@ -198,9 +209,9 @@ Clocks and resets
 
 Both resets are active low, asserted asynchronously and released through a synchronizer inside their domain. No port accepts a transfer while the logic behind it is in reset.
 
-A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. An egress frame cut by the reset, on either stream, ends without tlast, and the MAC must treat a core reset as an abort of both streams. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
+A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. Both gate control lists of every port are cleared and the gate registers return to their reset values, so every port's gates are off (GATE_CTRL.ENABLE clear) and the hold outputs are low. An egress frame cut by the reset, on either stream, ends without tlast, and the MAC must treat a core reset as an abort of both streams. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
 
-A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration and counters untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after a register-domain reset ends is carried out normally. After a core reset, accesses complete with PSLVERR and no effect until STATUS.INIT_DONE is set, and are carried out normally from then on.
+A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration, counters and the gate schedules untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after a register-domain reset ends is carried out normally. After a core reset, accesses complete with PSLVERR and no effect until STATUS.INIT_DONE is set, and are carried out normally from then on.
 
 Ingress
 -------
@@ -295,7 +306,7 @@ Queueing and egress
 
 A frame is stored whole before it is scheduled. It is enqueued in the cycle after its last cell is written, and frames of one queue leave in the order they were enqueued. Frames of one ingress port that go to one queue are enqueued in their arrival order, so per-flow order holds.
 
-Each egress port has its own scheduler over its eight queues, which makes at most one selection per cycle. A selection names a queue and the stream that will carry its frame. A queue is eligible when it holds a frame, its priority is not paused, it is enabled, the port is enabled, it is on its configured stream (see Transmit streams), and (with SHAPER_EN) neither its shaper nor the port's shaper is negative. Queues with QUEUE_CFG.STRICT set are served first, highest priority first, on the express stream. The remaining queues of each stream share that stream by byte-deficit round robin. A queue is served while its deficit is positive, and the head frame's length is subtracted when it is selected. When no eligible queue of a stream has a positive deficit, the quantum of each queue of that stream is added to its deficit. Over a long window each backlogged queue therefore gets a share of its stream's bytes proportional to its quantum.
+Each egress port has its own scheduler over its eight queues, which makes at most one selection per cycle. A selection names a queue and the stream that will carry its frame. A queue is eligible when it holds a frame, its priority is not paused, its gate is not closed (see Gate check), it is enabled, the port is enabled, it is on its configured stream (see Transmit streams), and (with SHAPER_EN) neither its shaper nor the port's shaper is negative. Queues with QUEUE_CFG.STRICT set are served first, highest priority first, on the express stream. The remaining queues of each stream share that stream by byte-deficit round robin. A queue is served while its deficit is positive, and the head frame's length is subtracted when it is selected. When no eligible queue of a stream has a positive deficit, the quantum of each queue of that stream is added to its deficit. Over a long window each backlogged queue therefore gets a share of its stream's bytes proportional to its quantum.
 
 A token-bucket shaper adds its rate (bytes per cycle, 16 fraction bits) every cycle up to its burst, and subtracts the frame length plus the port's WIRE_OVERHEAD when a frame is selected. A rate of zero turns the shaper off.
 
@@ -331,7 +342,7 @@ The two streams of a port are independent at egress. A stream whose sink is stal
 Residence time
 --------------
 
-Every lossless frame leaves within 40 cycles of its last beat in, plus the port time of the lossless frames ahead of it on its egress port and of one lower-class frame already started on either stream of that port when it was enqueued. The port time of a frame is its length plus 20 bytes of wire overhead at the port's line rate (7.8125 bytes per cycle for an RU port and 31.25 bytes per cycle for a DU port). A cycle in which the MAC holds the express tready low while an express beat is offered is MAC time, and it is added to the bound of every frame waiting on that express stream. The bound applies to frames of a lossless class in a strict queue (QUEUE_CFG.STRICT), which is how lossless classes are meant to be mapped, and assumes no pause and no remap hold on the frame's flow. It holds whatever the preemptable sink does.
+Every lossless frame leaves within 40 cycles of its last beat in, plus the port time of the lossless frames ahead of it on its egress port and of one lower-class frame already started on either stream of that port when it was enqueued. The port time of a frame is its length plus 20 bytes of wire overhead at the port's line rate (7.8125 bytes per cycle for an RU port and 31.25 bytes per cycle for a DU port). A cycle in which the MAC holds the express tready low while an express beat is offered is MAC time, and it is added to the bound of every frame waiting on that express stream. The bound applies to frames of a lossless class in a strict queue (QUEUE_CFG.STRICT), which is how lossless classes are meant to be mapped, and assumes no pause and no remap hold on the frame's flow. It holds whatever the preemptable sink does. On a port whose gates are enabled, the schedule time of a frame is added to its bound. That is every cycle in which the frame waits at the head of its selected-frame FIFO because its gate is closed, or open without room for it. With that time added the bound keeps its form, because a lower-class frame does not start on the express stream while a waiting strict queue's gate would open before that frame ends (see Gate check).
 
 MAC merge sublayer
 ------------------
@@ -341,8 +352,155 @@ The MAC merge sublayer joins the two streams of a port on the link, and fragment
 * It may hold the preemptable tready low at any time, in the middle of a frame too, for as long as it likes.
 * It may hold the express tready low while it finishes a fragment of a preemptable frame.
 * It never preempts a preemptable frame whose last beat it has taken. A frame on either stream has therefore ended on the wire once its last beat is taken.
+* While the port's hold output is high, it ends the preemptable fragment on the wire as soon as it may and sends no preemptable data. The block expects the wire to carry no preemptable data once HOLD_ADVANCE has passed since hold rose, and software sets HOLD_ADVANCE to cover the longest time the MAC may take to end a fragment.
 
 A MAC without a merge sublayer is connected to the express stream alone. The port's ACTIVE bit is then left clear, and its preemptable stream stays idle.
+
+Time-aware gates
+----------------
+
+Each egress port has eight gates, one for each egress priority, and can run a gate control list that opens and closes them against the time of day. A closed gate keeps new frames of its queue from starting, and a frame starts only if it will have ended on the wire before its gate closes. A started frame is never stopped by a gate, and no frame is dropped by the gate rules. The gate registers of a port (see Gate registers) are plain registers with a timed change of their own, which the epoch commit does not stage.
+
+With GATE_CTRL.ENABLE clear every gate of the port is open, no frame is checked, the hold output is low, and the port behaves as in a build with GATE_EN at 0. Clearing ENABLE stops the operating list. Once ENABLE is set the gates take the states of GATE_CTRL.ADMIN_GATES, with no list running, until a change takes effect.
+
+Time of day
+~~~~~~~~~~~
+
+The PTP servo outside the block gives the time of day on ``tod_i`` in nanoseconds. Between two consecutive core cycles it normally advances by 0 to 64 ns, which is 2 or 3 ns at 400 MHz with room for the servo's adjustments, so a servo that slews within that limit does not disturb a schedule. A move backward, or forward by more than 64 ns between two consecutive cycles, is a time step (see Time steps).
+
+Gate control lists
+~~~~~~~~~~~~~~~~~~
+
+Each port holds two lists of up to 32 entries. Software writes the administrative list (ADMIN_BASE_LO, ADMIN_BASE_HI, ADMIN_CYCLE, ADMIN_LENGTH and the entry registers), and the operating list runs, with its base time, cycle time and length shown in the OPER registers. The two swap when a change takes effect. From then on the administrative registers read the list that was operating before, or zeros if none was, and software rewrites what it wants to change next.
+
+A list has a length n, a base time B and a cycle time T in nanoseconds, and entries 0 to n-1. Entry i gives the gate states G_i (bit g set opens the gate of priority g), an operation and an interval D_i in nanoseconds. The operation also sets the hold state of the list, which is clear when a list starts to run and drives the hold output (see Hold).
+
+.. list-table::
+   :header-rows: 1
+
+   * - OP
+     - Operation
+     - Hold state
+   * - 0
+     - set gates
+     - kept
+   * - 1
+     - set and hold
+     - set
+   * - 2
+     - set and release
+     - cleared
+   * - 3
+     - taken as set gates
+     - kept
+
+A list runs in cycles. Once a change has taken effect at time C, its cycles start at C, C + T, C + 2T and so on. In a cycle that starts at S, entry i starts at S_i and ends at E_i.
+
+.. code-block:: text
+
+   S_i     = S + D_0 + ... + D_(i-1)
+   E_i     = min(S_i + D_i, S + T)      for i < n-1
+   E_(n-1) = S + T
+
+An entry with S_i >= S + T does not run in that cycle. Intervals that add up to more than T are therefore cut at the end of the cycle, and when they add up to less, the gates of the last entry stay until the end of the cycle. From S_i to E_i the gate states are G_i. A gate takes its new state in the first core cycle in which the sampled ``tod_i`` is at or past the start of the new entry, or up to 3 cycles later. The gate check does not rely on that delay, because it counts its bytes from the times of the list.
+
+The open run of a gate is the time from when it opens to when it next closes. A run of a gate that is open both at the end of a cycle and in entry 0 goes on into the next cycle.
+
+Changes
+~~~~~~~
+
+Software writes the administrative list with its base time, cycle time and length, and then writes CONFIG_CHANGE with bit 0 set. A write with bit 0 clear does nothing. The request is checked in the core cycle of the write, at time of day t0, in the order below, and the first failure is reported in CHANGE_STATUS.CODE. A refused request changes nothing and sets GATE_EVENTS.REFUSED. An accepted one sets CHANGE_STATUS.PENDING, and CODE reads PENDING.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Code
+     - Refused when
+   * - 1
+     - REFUSED_PENDING (3)
+     - a change, or a restart after a time step, is pending
+   * - 2
+     - REFUSED_DISABLED (7)
+     - GATE_CTRL.ENABLE is clear
+   * - 3
+     - REFUSED_LENGTH (4)
+     - ADMIN_LENGTH is 0 or above 32
+   * - 4
+     - REFUSED_INTERVAL (5)
+     - the interval of one of the entries 0 to ADMIN_LENGTH - 1 is under 64 ns
+   * - 5
+     - REFUSED_CYCLE (6)
+     - ADMIN_CYCLE is under 64 ns
+
+The change takes effect at its change time C, the first cycle start of the new list at or after both its base time and X = t0 + L. The lead L lets every frame started before t0 end on the wire before C, and gives hold its advance.
+
+.. code-block:: text
+
+   L = 4096 + HOLD_ADVANCE + W
+   C = B                                     when B >= X
+   C = X + ((T - ((X - B) mod T)) mod T)     otherwise
+
+The first term of L, 4,096 ns, is the unit's own work, and C is known within that time of t0. W is the wire time at RATE, in nanoseconds rounded up, of 9,216 + WIRE_OVERHEAD + ALLOWANCE bytes and an egress FIFO of the port, which holds 256 bytes on an RU port and 1,024 bytes on a DU port. Once C is known, CHANGE_STATUS.TIME_KNOWN is set and CHANGE_TIME holds it. For example, an RU port with the reset RATE of 3.125 bytes per ns, WIRE_OVERHEAD 20, ALLOWANCE 0 and HOLD_ADVANCE 0 has W = 3,038 ns (9,492 bytes) and L = 7,134 ns. A change to a list with B = 0 and T = 1,000,000 requested at t0 = 10,000,500 has X = 10,007,634 and takes effect at C = 11,000,000.
+
+Until C the gates follow the old list, or ADMIN_GATES when no list runs, and the gate check counts C as a close. In the first core cycle with ``tod_i`` at or past C, the new list becomes the operating list and starts its first cycle at C with entry 0, and the cycle of the old list is cut there. CHANGE_STATUS.CODE then reads DONE, PENDING clears, OPER_STATE.RUNNING is set and GATE_EVENTS.CHANGED is set.
+
+Gate check
+~~~~~~~~~~
+
+The transmit unit checks the frame at the head of each queue's selected-frame FIFO in every cycle against the gate of the queue's priority. The quantities below are formed per gate g from the true times of the list, in bytes at the port's RATE. Each saturates at 65,535 and is never below 0. The margin is the bytes of 32 ns at RATE, which covers the pipeline that forms them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Quantity
+     - Value for gate g
+   * - open
+     - The gate state now, ADMIN_GATES bit g while no list runs.
+   * - room
+     - For an open gate, the bytes from now until the gate closes, less ALLOWANCE and the margin. The gate closes at the end of its open run in the operating list, or at the change or restart time when that comes first. While a change is pending with C known, a gate that is open up to C and is opened by entry 0 of the new list gets the new list's open run from C in addition. While C is not yet known, X takes its place, with nothing added. A gate that never closes reads 65,535, and a closed gate reads 0.
+   * - relief, relief room
+     - Relief is set when the hold state is set in the entry that ends the open run, and the gate is open in the set-and-release entry that ends that hold. Relief room is then the bytes of the open run that starts at that release, less ALLOWANCE. Both are 0 otherwise, and while a change or a restart is pending.
+   * - until open
+     - For a closed gate, the bytes from now until the gate next opens, or until the change or restart time when that comes first, less ALLOWANCE and the margin. For an open gate it equals room.
+   * - longest
+     - The longest open run of the gate in the operating list, less ALLOWANCE and the margin. It reads 65,535 when the gate never closes or no list runs.
+
+Let a frame of queue q have len bytes, let o be the port's WIRE_OVERHEAD, and let A be the bytes still to send of the frames already started on the frame's stream. A may be counted in whole beats of the stream. The quantities are those of gate q, the gate of the queue's priority.
+
+* The frame fits when gate q is open and len + o + A <= room.
+* On the preemptable stream of a port with PREEMPT.ACTIVE set, the frame also fits when relief is set, A + HOLD_BYTES <= room and len + o - HOLD_BYTES <= relief room.
+* The frame is too long when len + o > longest.
+
+A frame starts when it fits. A frame that is too long starts when its gate is open and its stream has no frame started and unsent and none being read. Such a start adds one to GATE_OVERRUNS of the port and sets GATE_EVENTS.OVERRUN. The check is made in every cycle, so a frame that a change of the list or of a register makes too long while it waits is started in this way and does not block its queue.
+
+On the express stream a waiting strict queue also holds back lower frames. Let w be a strict queue whose selected frame at the head of its FIFO is not paused and may not start because of its gate, which is closed, or open while the frame neither fits nor may start as too long. A frame of a queue that is not strict, or strict and of lower priority than w, then starts on the express stream only if len + o + A is at most until open of gate w. When gate w is open this keeps the lower frames within its open time.
+
+A frame that may not start waits in its selected-frame FIFO and counts as paused for the look-ahead. It leaves the sum of beats still to send and returns to it as when a pause is cleared. The scheduler treats a closed gate as received pause, so a queue whose gate is closed is not eligible, and a selected frame whose gate closes waits without holding back other queues. The frames of a queue still leave in queue order, across both streams.
+
+SHORT_GATES (see Gate registers) shows the gates whose longest open run is too short for the longest frame, whose frames will overrun.
+
+Hold
+~~~~
+
+The hold output of a port can be high only while its PREEMPT.ACTIVE and GATE_CTRL.ENABLE are set and a list runs. It rises HOLD_ADVANCE before the start of a set-and-hold entry, however many entries lie between, and falls at the start of a set-and-release entry. Hold is a registered output. It rises in the first core cycle in which the sampled ``tod_i`` is at or past that start less HOLD_ADVANCE, or up to 3 cycles later, and falls in the cycle in which the gates take the states of the set-and-release entry. Software includes these cycles in its margin of HOLD_ADVANCE. At a change or a restart hold follows the new list, whose hold state is clear at its start. OPER_STATE.HOLD shows the output.
+
+Time steps
+~~~~~~~~~~
+
+A time step is seen in the cycle in which ``tod_i`` moved backward, or forward by more than 64 ns, since the cycle before. It sets GATE_EVENTS.STEP on every port whose ENABLE is set.
+
+On a port with a running list and no pending change, a step schedules a restart. The restart is a change to the same list, with the same base time, cycle time and entries, requested at t0 equal to the time of day after the step, and its change time is found as under Changes. While it is pending, OPER_STATE.STEP_PENDING is set, every gate and the hold output keep the state they had, and the gate check takes the restart time as a close of every gate, X until C is known and C from then on. At C the list starts again from entry 0 and GATE_EVENTS.CHANGED is set.
+
+On a port with a pending change, a step starts the search for C again, with t0 equal to the time of day after the step. The gates of the old list keep their state until C as for a restart. On a port with no running list and no pending change, a step has no other effect.
+
+Resets under a running schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A core reset stops every list, cancels every pending change and restart, and takes the hold outputs low. After it every gate is open, because ENABLE is clear, until software enables the port's gates and requests a change again. Frames cut by the reset end as described under Clocks and resets.
+
+A register-domain reset leaves the gates running. Lists run on, and a pending change or restart takes effect at its change time. A CONFIG_CHANGE write whose access had reached the core is carried out, and its result is in CHANGE_STATUS.
 
 Multicast
 ---------
@@ -548,5 +706,13 @@ Where two requests can meet on one address or resource, the outcome is as follow
      - The bit stays set.
    * - A cell freed in the cycle both writers take the last free cells
      - Both writes are granted, and the freed cell is available in the next cycle.
+   * - CONFIG_CHANGE while a change or a restart of the port is pending
+     - Refused with REFUSED_PENDING, which sets GATE_EVENTS.REFUSED. The pending change or restart goes on unchanged.
+   * - A write to the administrative list of a port while its change is pending
+     - Completes with PSLVERR and changes nothing. Reads of the list are carried out.
+   * - A write to RATE, ALLOWANCE, HOLD_ADVANCE, HOLD_BYTES or GATE_CTRL, during the pass of the port or not
+     - The new value takes effect in the gate check within 256 cycles of the write, the time of one pass over the port's lists. Until then the check takes the old or the new value of each quantity, and never allows a start that both the old and the new values would refuse. A change of WIRE_OVERHEAD also starts a pass.
+   * - GATE_CTRL.ENABLE cleared while a change is pending
+     - The change is cancelled with the operating list. CHANGE_STATUS.PENDING clears and CODE keeps its value.
 
 .. include:: registers.rst
