@@ -10,12 +10,13 @@ Access rules
 * A write to a read-only register completes with PSLVERR and changes nothing. A read of a write-only register returns zero without error.
 * Any access while the core is in reset or before STATUS.INIT_DONE is set completes with PSLVERR and has no effect.
 * A write to STAGE_CMD while STAGE_STATUS.BUSY is set, and a write to COMMIT or to a staged register while COMMIT_STATUS.CHECKING is set, complete with PSLVERR and have no effect.
-* PSTRB selects the bytes written in read-write registers and the bytes of IRQ_STATUS that a write clears. A write to a command register (STAGE_CMD, COMMIT), a watermark or a histogram bin acts whatever its strobes. PPROT is ignored.
+* A write to a register of the administrative gate list of a port (marked *admin*) while CHANGE_STATUS.PENDING of that port is set completes with PSLVERR and has no effect. Reads of these registers are always carried out.
+* PSTRB selects the bytes written in read-write registers and the bytes of IRQ_STATUS and GATE_EVENTS that a write clears. A write to a command register (STAGE_CMD, COMMIT, CONFIG_CHANGE), a watermark or a histogram bin acts whatever its strobes. PPROT is ignored.
 * An access takes a few core and register clock cycles, because it crosses between the two clock domains. PREADY is held low until it completes, and accesses are carried out one at a time in the order they were issued.
 * Counters are 64 bits wide and wrap. A read of the low word takes the whole counter in one core cycle, returns its low word and latches its high word. A read of the high word of any counter returns the latch, which is zero after a core reset. The latch is shared by all counters, so the low and high reads of one counter must be back to back.
 * A counter or histogram bin read in the core cycle of an event returns the value before that event, and the next read includes it. A value is never a mix of the two.
 * Registers marked *staged* hold a shadow value that takes effect only through a commit (see Reconfiguration). Reading them returns the shadow value.
-* With MCAST_EN, SHAPER_EN, HIST_EN or PREEMPT_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH, the histogram bins and the preemption registers.
+* With MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN or GATE_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH, the histogram bins, the preemption registers and the gate registers.
 
 Global registers
 ----------------
@@ -43,7 +44,7 @@ Global registers
      - BUILD
      - RO
      - by build
-     - [0] MCAST_EN, [1] SHAPER_EN, [2] HIST_EN, [3] PREEMPT_EN.
+     - [0] MCAST_EN, [1] SHAPER_EN, [2] HIST_EN, [3] PREEMPT_EN, [4] GATE_EN.
    * - 0x000C
      - STATUS
      - RO
@@ -73,12 +74,12 @@ Global registers
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] LOSSLESS_DROP (a lossless frame was dropped, or a lossless multicast copy was refused), [1] STAGE_ERROR (a staging command ended with an error), [2] COMMIT_ERROR (a commit was refused), [3] COMMIT_APPLIED (APPLIED_EPOCH advanced). Writing one clears a bit. A bit set by an event in the cycle it is cleared stays set.
+     - [0] LOSSLESS_DROP (a lossless frame was dropped, or a lossless multicast copy was refused), [1] STAGE_ERROR (a staging command ended with an error), [2] COMMIT_ERROR (a commit was refused), [3] COMMIT_APPLIED (APPLIED_EPOCH advanced), [4] GATE_CHANGED, [5] GATE_REFUSED, [6] GATE_STEP, [7] GATE_OVERRUN. Bits 4 to 7 are set when an event sets the CHANGED, REFUSED, STEP or OVERRUN bit of GATE_EVENTS of any port. Writing one clears a bit. A bit set by an event in the cycle it is cleared stays set.
    * - 0x0024
      - IRQ_ENABLE
      - RW
      - 0
-     - [3:0] enables of the IRQ_STATUS bits. ``irq_o`` is high while any enabled status bit is set.
+     - [7:0] enables of the IRQ_STATUS bits. ``irq_o`` is high while any enabled status bit is set.
    * - 0x0030
      - FLOW_ETHERTYPE
      - RW
@@ -504,6 +505,136 @@ Residence-time histogram
 
 Class c (0 to 7) has 16 bins at 0x5000 + 0x40 c + 4 b, read-write and zero after reset. Bin b counts the frames of the class whose residence time r satisfies b w <= r < (b + 1) w, with w = HIST_BIN_WIDTH, and bin 15 also counts every longer time. The residence time is the one reported at the first beat of the frame on egress, and frames of both streams are counted. Bins are 32-bit, saturate at the maximum and are cleared by a write of any value. A frame sent in the cycle of the clear counts after it.
 
+Gate registers
+--------------
+
+Port p (0 to 9) has a block of 512 bytes at 0x6000 + 0x200 p, in the gate window from 0x6000 to 0x73FF. The gate registers are plain registers, and the timed changes of the lists are described under Time-aware gates in the interface specification. Registers marked *admin* hold the administrative list. After a change has taken effect they read the list that was operating before. ADMIN_BASE_LO and ADMIN_BASE_HI, OPER_BASE_LO and OPER_BASE_HI, and CHANGE_TIME_LO and CHANGE_TIME_HI each hold a 64-bit time in nanoseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - GATE_CTRL
+     - RW
+     - 0x0000_FF00
+     - [0] ENABLE, [15:8] ADMIN_GATES, the gate states while no list runs, bit g set opening the gate of priority g.
+   * - 0x004
+     - ADMIN_BASE_LO
+     - RW admin
+     - 0
+     - [31:0] low word of the administrative base time.
+   * - 0x008
+     - ADMIN_BASE_HI
+     - RW admin
+     - 0
+     - [31:0] high word of the administrative base time.
+   * - 0x00C
+     - ADMIN_CYCLE
+     - RW admin
+     - 0
+     - [31:0] administrative cycle time in ns.
+   * - 0x010
+     - ADMIN_LENGTH
+     - RW admin
+     - 0
+     - [5:0] administrative list length.
+   * - 0x014
+     - CONFIG_CHANGE
+     - WO
+     - 0
+     - [0] a write of 1 requests a change of the list. A write of 0 does nothing.
+   * - 0x018
+     - CHANGE_STATUS
+     - RO
+     - 0
+     - [3:0] CODE (see Error codes), the result of the last CONFIG_CHANGE write with bit 0 set, or DONE once the accepted change has taken effect. [4] PENDING, an accepted change waits for its change time. [5] TIME_KNOWN, CHANGE_TIME holds the change time of the pending change.
+   * - 0x01C
+     - OPER_STATE
+     - RO
+     - 0
+     - [4:0] ENTRY, the current entry of the operating list. [8] RUNNING, an operating list runs. [9] HOLD, the hold output. [10] STEP_PENDING, a restart after a time step is pending. [23:16] GATES, the gate states now as the gate check sees them.
+   * - 0x020
+     - OPER_BASE_LO
+     - RO
+     - 0
+     - [31:0] low word of the base time of the operating list.
+   * - 0x024
+     - OPER_BASE_HI
+     - RO
+     - 0
+     - [31:0] high word of the base time of the operating list.
+   * - 0x028
+     - OPER_CYCLE
+     - RO
+     - 0
+     - [31:0] cycle time of the operating list in ns.
+   * - 0x02C
+     - OPER_LENGTH
+     - RO
+     - 0
+     - [5:0] length of the operating list.
+   * - 0x030
+     - CHANGE_TIME_LO
+     - RO
+     - 0
+     - [31:0] low word of the change time C of the pending change or restart, or of the last one that took effect.
+   * - 0x034
+     - CHANGE_TIME_HI
+     - RO
+     - 0
+     - [31:0] high word of the change time.
+   * - 0x038
+     - HOLD_ADVANCE
+     - RW
+     - 0
+     - [31:0] time in ns by which hold leads a set-and-hold entry.
+   * - 0x03C
+     - HOLD_BYTES
+     - RW
+     - 0
+     - [13:0] bytes of a preemptable frame that must fit before a close under hold.
+   * - 0x040
+     - RATE
+     - RW
+     - by port
+     - [15:0] transmit rate of the port in bytes per ns with 12 fraction bits, reset to 0x3200 on RU ports and 0xC800 on DU ports. A rate of 0 is taken as 1.
+   * - 0x044
+     - ALLOWANCE
+     - RW
+     - 0
+     - [15:0] latency allowance of the MAC in bytes.
+   * - 0x048
+     - GATE_OVERRUNS
+     - RW
+     - 0
+     - [31:0] frames started too long for any window of their gate. It wraps, and a write of any value clears it.
+   * - 0x04C
+     - SHORT_GATES
+     - RO
+     - 0
+     - [7:0] bit g set when the longest open run of gate g in the operating list is shorter than the wire time at RATE of 9,216 + WIRE_OVERHEAD + ALLOWANCE bytes. It reads 0 while no list runs.
+   * - 0x050
+     - GATE_EVENTS
+     - W1C
+     - 0
+     - [0] CHANGED (a change or a restart took effect), [1] REFUSED (a CONFIG_CHANGE was refused), [2] STEP (a time step was seen), [3] OVERRUN (a frame started too long for any window). Writing one clears a bit.
+   * - 0x100 + 8i
+     - ENTRY_GATES[i]
+     - RW admin
+     - 0
+     - [7:0] GATES, the gate states of administrative entry i (i = 0 to 31), [9:8] OP, its operation (see Gate control lists in the interface specification).
+   * - 0x104 + 8i
+     - ENTRY_INTERVAL[i]
+     - RW admin
+     - 0
+     - [31:0] interval of administrative entry i in ns.
+
 Error codes
 -----------
 
@@ -590,3 +721,37 @@ COMMIT_STATUS.OVER names the first budget that does not fit, with the pools chec
    * - 3
      - BUFFER
      - The four pool sizes plus HEADROOM_REGION exceed 16,384 cells.
+
+CHANGE_STATUS.CODE gives the result of the last request for a change of the gate list of its port (see Changes in the interface specification for the order of the checks).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - NONE
+     - No change has been requested since the core reset.
+   * - 1
+     - PENDING
+     - The change was accepted and waits for its change time.
+   * - 2
+     - DONE
+     - The last accepted change has taken effect.
+   * - 3
+     - REFUSED_PENDING
+     - A change or a restart after a time step was already pending.
+   * - 4
+     - REFUSED_LENGTH
+     - ADMIN_LENGTH is out of range.
+   * - 5
+     - REFUSED_INTERVAL
+     - An interval of the list is below the minimum.
+   * - 6
+     - REFUSED_CYCLE
+     - ADMIN_CYCLE is below the minimum.
+   * - 7
+     - REFUSED_DISABLED
+     - GATE_CTRL.ENABLE is clear.
