@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases numbered R1 to R5, a review of the multicast copy budgets and of the remap holds of multicast destinations added M1 to M9, and a review of frame preemption added P1 to P5. The table keeps each fault they could show, its severity, the change made, and the test or run that covers it. A test named here is described in the verification plan, whose known-issues list says which of them do not yet pass.
+The architecture was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases numbered R1 to R5, a review of the multicast copy budgets and of the remap holds of multicast destinations added M1 to M9, a review of frame preemption added P1 to P5, and a review of the time-aware gates added G1 to G5 in a table of their own. The tables keep each fault they could show, its severity, the change made, and the test or run that covers it. A test named here is described in the verification plan, whose known-issues list says which of them do not yet pass.
 
 .. list-table::
    :header-rows: 1
@@ -167,3 +167,43 @@ The architecture was reviewed before design work by reviewers who had no part in
      - missed target
      - Egress crossing needs only the express stream at a frame boundary, the preemptable stream counts as crossed at the commit, and for a disabled port APPLIED_EPOCH also waits until no frame is open on either stream.
      - pre_commit_25g, pre_drain, recfg_open_wait
+
+Review of time-aware gates
+--------------------------
+
+The review of the time-aware gates worked cases through the gate control lists, the changes, the gate check and hold. Every case was fixed in the design except the tail of a preemptable frame that express frames push past its close, which is the behaviour of IEEE 802.1Qbu and is stated in the specification instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - On a 25G port the old list keeps every gate open, and the new list opens gates 0 to 6 for 100 ns and then gate 7 alone for 20 µs. A 9,216-byte priority-0 frame checked 50 ns before the change fits the old list and runs 2.8 µs into the control window. With a base time in the past the change came a few hundred ns after CONFIG_CHANGE, so a frame started just before the write overran too. A backward time step lengthened the current entry, and every frame passed the check until the restart time was known.
+     - frame in a closed window
+     - While a change is pending the room of an open gate runs only to the change time, and only a gate that entry 0 of the new list opens adds that list's open run. Until the change time is known, the request time plus the lead counts as a close. The lead covers the unit's own work, HOLD_ADVANCE, and the wire time of the longest frame behind a full egress FIFO with the allowance. A time step restarts the running list as a change with its base time in the past, and the gates keep their state until then.
+     - gate_review_g1 (each case with a 9,216-byte frame at the last moment, on a 25G and a 100G port)
+   * - G2
+     - On a 100G port, list L1 opens gate 3 for 1 µs for lossless queue 67. A selected 9,216-byte frame waits for the next window, and then list L2 opens gate 3 for 500 ns only. The frame was tested for length only when it reached the head, so the queue stopped for good with XOFF up, and later lossless frames too long for the window were dropped although no change named their flows.
+     - hang, lossless loss
+     - Every head is tested in every cycle against the longest open run of its gate, with the margins of the start check. A frame too long for any window is never dropped. It starts when its gate is open and its stream idle, and is counted in GATE_OVERRUNS with an interrupt. SHORT_GATES shows each gate whose longest run cannot hold the longest frame.
+     - gate_review_g2 (this case, and RATE lowered under a waiting frame, which leaves and is counted without a drop or a hang)
+   * - G3
+     - Port 0 has preemption ACTIVE and priority 1 preemptable. A 9,216-byte priority-1 frame starts 200 ns before a set-and-hold control window, because only HOLD_BYTES had to fit. Hold falls at a set-and-release entry that opens gate 6 alone, and the remaining 8,600 bytes of the frame go out while gate 1 is closed.
+     - frame in a closed window
+     - The HOLD_BYTES relief applies only when the gate is open in the set-and-release entry that ends the hold and the rest of the frame fits the open run from that release, which the pass stores. A tail pushed past its close by express frames that preempt it is allowed, and a window that must be free of preemptable data is given set-and-hold.
+     - gate_review_g3 (this case with and without the reopened gate, and express bursts into preemptable frames near their close)
+   * - G4
+     - With HOLD_ADVANCE 150 ns and entries of 800 ns set-and-release, 100 ns set gates and then set-and-hold, hold must rise during the first entry, but only the current and next entries were in registers. A cycle time that cut the last entry to 1 ns also left too little time to prefetch entry 0 behind it.
+     - frame in a held window
+     - The pass stores, per entry, the time from its end to the next hold rise. Entry 0 of the running and of the pending list is kept in registers.
+     - gate_review_g4 (this list, and a cycle time that cuts the last entry to under one clock, on all ten ports at once), gate_hold (unit)
+   * - G5
+     - On a 25G port, lossless priority 6 waits from time 0 for its gate to open at 1,000 ns. At 990 ns a 9,216-byte priority-0 frame starts, since gate 0 stays open. The lossless frame leaves at about 3,960 ns against a bound of about 1,100 ns.
+     - missed target
+     - While a strict queue's frame waits for its gate, a lower-class frame on the express stream starts only if it ends before that gate next opens. The schedule time is added to the residence bound, which otherwise keeps its form.
+     - gate_review_g5 (this case with the residence check), gate_windows_full_load
