@@ -13,6 +13,7 @@ Lubumbashi-TM has two independent datapaths that share one cell buffer. The upli
    lub_qm (uplink) -> lub_sched x2 -> lub_tx       lub_qm (downlink, multicast) -> lub_sched x8 -> lub_tx
 
    lub_recfg (epochs, holds, flushes, partition)   lub_csr (APB4, registers, counters, histogram, interrupts)
+   lub_gate (gate control lists, change times, hold, gate views for both lub_tx)
 
 Units
 -----
@@ -50,13 +51,16 @@ Units
      - Strict priority, deficit round robin and shapers per egress port.
    * - lub_tx
      - 2
-     - Selected-frame FIFOs per queue, the read engine of the direction, egress FIFOs and unpacking per port.
+     - Selected-frame FIFOs per queue, the gate check at the start, the read engine of the direction, egress FIFOs and unpacking per port.
    * - lub_recfg
      - 1
      - Epoch commit, crossing detection, replay trigger, holds, flushes and the partition load.
    * - lub_csr
      - 1
      - APB4 slave and clock-domain bridge, register file, counters, histogram and interrupts.
+   * - lub_gate
+     - 1
+     - Gate control lists of the ten egress ports, change times and restarts, the pass, hold, the gate registers and the view of each port's gates.
 
 Unit interfaces
 ---------------
@@ -68,6 +72,8 @@ Every unit boundary is a valid and ready handshake, or an event that the receive
 * lub_adm takes a pointer from lub_alloc, writes the cell to lub_buf and reports it to lub_qm as ``lub_cell_ev_t`` in one cycle. A frame that is dropped or bad produces one abort event at its last cell, and a kept frame produces its last cell with the abort flag clear, so every frame has exactly one outcome.
 * lub_qm offers the head frame of every queue (``lub_frame_t``) to the schedulers and the read engine, pops one frame per cycle per direction, answers chain-memory reads one cycle after the request, and frees every cell that the read engine reports as read.
 * lub_sched presents a selection for a queue whose head is valid in the same cycle. The read engine accepts at most one selection per cycle per direction and pops that queue's head in the same cycle.
+* lub_csr passes each access to the gate window to lub_gate as ``lub_gate_req_t``, one at a time, and lub_gate answers it with one response in a later cycle.
+* lub_gate gives each egress port a registered ``lub_gate_view_t`` and its hold output, and each transmit port reports back every frame it starts too long for any window.
 * The allocator's free count and the queue managers' held counts are registered with the same timing, so the free cells and the cells held by the two directions add up to 16,384 in every cycle, which the top level asserts.
 
 Unit notes
@@ -96,6 +102,19 @@ Unit notes
 * The log row of a removed flow entry does not name the PCP of the flow's frames, and a hold appends its side lists to one destination. A removal therefore gives a hold for each distinct destination of the port's PCP entries, as staged for the commit, with the set of PCPs that name it. The commit check reads the PCP rows of the log first, so the staged PCP table is complete when the flow rows are read. The check forms the candidates of a row (at most eight) in one cycle, and places them in the free slots of their direction in the next, in the order of their lowest PCP and by ranks of the free slots taken a cycle ahead, so a removal takes no more check time than any other row.
 * The application of a commit waits while a hold stands whose new queues include a queue that is disabled or belongs to a disabled port, because its parked frames and copies reach that queue, and are flushed, only when they are appended. Each hold keeps its new queues for this check, to which an accepted commit adds the queue of the hold's class on every port it adds to the group of a multicast hold, since the copies of later frames for that port are parked on the hold too. The flush logic takes such a hold as a flush in progress, so the quiet cycles that end the wait start after the hold has ended and its append has been counted.
 * Each hold keeps its own 16-bit fence for each of its old queues, loaded when the old epoch of its commit has left ingress and compared in serial order with the queue's count of frames started, returned unsent or flushed. That count is the dequeue count less the frames selected and neither started nor returned, which the transmit side reports per queue. It lags the events by a few cycles, which only delays the end of a hold. The dequeue count alone is not enough, because it counts a frame at selection and a selected frame can still wait behind a pause while a strict queue starts later frames of its flow. A fence shared by the holds of several commits would move with the latest commit and keep earlier holds, and the lossless frames parked on them, long after their own old frames had left.
+
+Time-aware gates
+----------------
+
+lub_gate keeps the gate control lists of the ten egress ports in one RAM behind the one-read one-write wrapper, two lists of 32 entries per port, and the initialization pass clears it. Each port has a runtime of its own that holds its current entry, its next entry, and entry 0 of its running and of its pending list in registers. The next entry is prefetched by a round-robin read of the list RAM that the ports share. Entry 0 is kept in registers because the cycle time can cut the last entry of a cycle to less than a clock, which leaves no time to read it behind that entry.
+
+A change time needs the remainder of the time from the base time to the earliest change by the cycle time, and the wire time in the lead needs a division of bytes by RATE. Neither uses a divider. One shift-and-subtract unit, shared by the ports in turn, forms one bit of the remainder or quotient a cycle, so that each change time is found within the unit's own work time in the lead.
+
+The lists are never searched while they run. When a change is accepted, and when RATE, ALLOWANCE, HOLD_ADVANCE or WIRE_OVERHEAD of a port changes, one pass over the lists concerned stores what the runtime needs. Per entry and gate it stores the run that follows the entry's end in bytes at RATE, whether hold is set where an open run ends, and the open run that follows the release of that hold. Per entry it stores the time from the entry's end to the next hold rise, and per gate the longest open run, from which SHORT_GATES is set. Entries cut from the cycle are skipped. The pass of one port takes at most 256 cycles, and the ports share the pass unit in turn.
+
+Each port has one multiplier, which turns the time left in its current entry into bytes at RATE in every cycle. Adding the stored run of each gate gives its room and the bytes until it opens. While a change is pending the same multiplier also gives the bytes up to the change time, taking turns with the current entry. ALLOWANCE and the 32 ns margin are taken off every quantity, and the margin covers the pipeline from the sampled time of day to the start of a frame.
+
+The view of each port is registered in lub_gate, and the transmit units see nothing else of the lists. Each transmit stream makes the gate check in its start arbiter, against its own bytes still to send, next to the pause check. A frame started too long for any window raises the port's overrun back to lub_gate, which counts it. lub_top marks a queue whose gate is closed as paused for its scheduler, so the schedulers are unchanged.
 
 Memories
 --------
@@ -147,6 +166,10 @@ Memories
      - lub_csr
      - 380 x 64 bits
      - one read and one write
+   * - gate lists
+     - lub_gate
+     - 10 ports x 2 lists x 32 entries
+     - one read and one write
 
 Every array over 4,096 bits is a RAM wrapper that synthesis maps to a macro. The single-port wrapper tiles fakeram7_64x256. The one-read one-write wrapper tiles fakeregfile_64x64 or fakeregfile_32x46, whichever gives the array less area by the macros' abstracts.
 
@@ -165,7 +188,7 @@ The worst frame size is 129 bytes, which needs two cells for 149 bytes on the wi
 Residence-time budget
 ---------------------
 
-The bound for a lossless frame is 40 cycles from its last beat in to its first beat out, plus the port time of the frames ahead of it (see the interface specification). The 40 cycles cover the worst path with nothing ahead, which differs between the directions in the merge and in the copies of a multicast frame.
+The bound for a lossless frame is 40 cycles from its last beat in to its first beat out, plus the port time of the frames ahead of it (see the interface specification). The schedule time of the time-aware gates is added to the bound outside this budget. The 40 cycles cover the worst path with nothing ahead, which differs between the directions in the merge and in the copies of a multicast frame.
 
 .. list-table::
    :header-rows: 1
