@@ -73,7 +73,7 @@ Every unit boundary is a valid and ready handshake, or an event that the receive
 * lub_qm offers the head frame of every queue (``lub_frame_t``) to the schedulers and the read engine, pops one frame per cycle per direction, answers chain-memory reads one cycle after the request, and frees every cell that the read engine reports as read.
 * lub_sched presents a selection for a queue whose head is valid in the same cycle. The read engine accepts at most one selection per cycle per direction and pops that queue's head in the same cycle.
 * lub_csr passes each access to the gate window to lub_gate as ``lub_gate_req_t``, one at a time, and lub_gate answers it with one response in a later cycle.
-* lub_gate gives each egress port a registered ``lub_gate_view_t`` and its hold output, and each transmit port reports back every frame it starts too long for any window.
+* lub_gate gives each egress port a registered ``lub_gate_view_t`` and its hold output, and each transmit port reports back each frame it starts too long for any window.
 * The allocator's free count and the queue managers' held counts are registered with the same timing, so the free cells and the cells held by the two directions add up to 16,384 in every cycle, which the top level asserts.
 
 Unit notes
@@ -106,15 +106,15 @@ Unit notes
 Time-aware gates
 ----------------
 
-lub_gate keeps the gate control lists of the ten egress ports in one RAM behind the one-read one-write wrapper, two lists of 32 entries per port, and the initialization pass clears it. Each port has a runtime of its own that holds its current entry, its next entry, and entry 0 of its running and of its pending list in registers. The next entry is prefetched by a round-robin read of the list RAM that the ports share. Entry 0 is kept in registers because the cycle time can cut the last entry of a cycle to less than a clock, which leaves no time to read it behind that entry.
+lub_gate keeps the gate control lists of the ten egress ports in one RAM behind the one-read one-write wrapper, two lists of 32 entries per port, and the initialization pass clears it. Each port has a runtime that holds its current entry, its next entry, and entry 0 of its running and of its pending list in registers. The next entry is prefetched by a round-robin read of the list RAM that the ports share. Entry 0 is kept in registers because the cycle time can cut the last entry of a cycle to less than a clock, which leaves no time to read entry 0 behind it.
 
 A change time needs the remainder of the time from the base time to the earliest change by the cycle time, and the wire time in the lead needs a division of bytes by RATE. Neither uses a divider. One shift-and-subtract unit, shared by the ports in turn, forms one bit of the remainder or quotient a cycle, so that each change time is found within the unit's own work time in the lead.
 
 The lists are never searched while they run. When a change is accepted, and when RATE, ALLOWANCE, HOLD_ADVANCE or WIRE_OVERHEAD of a port changes, one pass over the lists concerned stores what the runtime needs. Per entry and gate it stores the run that follows the entry's end in bytes at RATE, whether hold is set where an open run ends, and the open run that follows the release of that hold. Per entry it stores the time from the entry's end to the next hold rise, and per gate the longest open run, from which SHORT_GATES is set. Entries cut from the cycle are skipped. The pass of one port takes at most 256 cycles, and the ports share the pass unit in turn.
 
-Each port has one multiplier, which turns the time left in its current entry into bytes at RATE in every cycle. Adding the stored run of each gate gives its room and the bytes until it opens. While a change is pending the same multiplier also gives the bytes up to the change time, taking turns with the current entry. ALLOWANCE and the 32 ns margin are taken off every quantity, and the margin covers the pipeline from the sampled time of day to the start of a frame.
+Each port has one multiplier, which turns the time left in its current entry into bytes at RATE in each cycle. Adding the stored run of each gate gives its room and the bytes until it opens. While a change is pending the same multiplier also gives the bytes up to the change time, taking turns with the current entry. The margin taken off these quantities covers the pipeline from the sampled time of day to the start of a frame.
 
-The view of each port is registered in lub_gate, and the transmit units see nothing else of the lists. Each transmit stream makes the gate check in its start arbiter, against its own bytes still to send, next to the pause check. A frame started too long for any window raises the port's overrun back to lub_gate, which counts it. lub_top marks a queue whose gate is closed as paused for its scheduler, so the schedulers are unchanged.
+The view of each port is registered in lub_gate, and the transmit units see nothing else of the lists. Each transmit stream makes the gate check in its start arbiter, against the bytes still to send on that stream, next to the pause check. A frame started too long for any window raises the port's overrun back to lub_gate, which counts it. lub_top marks a queue whose gate is closed as paused for its scheduler, so the schedulers are unchanged.
 
 Memories
 --------

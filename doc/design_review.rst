@@ -183,14 +183,14 @@ The review of the time-aware gates worked cases through the gate control lists, 
      - Fix
      - Covered by
    * - G1
-     - On a 25G port the old list keeps every gate open, and the new list opens gates 0 to 6 for 100 ns and then gate 7 alone for 20 µs. A 9,216-byte priority-0 frame checked 50 ns before the change fits the old list and runs 2.8 µs into the control window. With a base time in the past the change came a few hundred ns after CONFIG_CHANGE, so a frame started just before the write overran too. A backward time step lengthened the current entry, and every frame passed the check until the restart time was known.
+     - On a 25G port the old list keeps all gates open, and the new list opens gates 0 to 6 for 100 ns and then gate 7 alone for 20 µs. A 9,216-byte priority-0 frame checked 50 ns before the change fits the old list and runs 2.8 µs into the control window. With a base time in the past the change came a few hundred ns after CONFIG_CHANGE, so a frame started just before the write overran too. A backward time step lengthened the current entry, and every frame passed the check until the restart time was known.
      - frame in a closed window
      - While a change is pending the room of an open gate runs only to the change time, and only a gate that entry 0 of the new list opens adds that list's open run. Until the change time is known, the request time plus the lead counts as a close. The lead covers the unit's own work, HOLD_ADVANCE, and the wire time of the longest frame behind a full egress FIFO with the allowance. A time step restarts the running list as a change with its base time in the past, and the gates keep their state until then.
      - gate_review_g1 (each case with a 9,216-byte frame at the last moment, on a 25G and a 100G port)
    * - G2
      - On a 100G port, list L1 opens gate 3 for 1 µs for lossless queue 67. A selected 9,216-byte frame waits for the next window, and then list L2 opens gate 3 for 500 ns only. The frame was tested for length only when it reached the head, so the queue stopped for good with XOFF up, and later lossless frames too long for the window were dropped although no change named their flows.
      - hang, lossless loss
-     - Every head is tested in every cycle against the longest open run of its gate, with the margins of the start check. A frame too long for any window is never dropped. It starts when its gate is open and its stream idle, and is counted in GATE_OVERRUNS with an interrupt. SHORT_GATES shows each gate whose longest run cannot hold the longest frame.
+     - Each head is tested in each cycle against the longest open run of its gate, with the margins of the start check. A frame too long for any window is never dropped. It starts when its gate is open and its stream idle, and is counted in GATE_OVERRUNS with an interrupt. SHORT_GATES shows each gate whose longest run cannot hold the longest frame.
      - gate_review_g2 (this case, and RATE lowered under a waiting frame, which leaves and is counted without a drop or a hang)
    * - G3
      - Port 0 has preemption ACTIVE and priority 1 preemptable. A 9,216-byte priority-1 frame starts 200 ns before a set-and-hold control window, because only HOLD_BYTES had to fit. Hold falls at a set-and-release entry that opens gate 6 alone, and the remaining 8,600 bytes of the frame go out while gate 1 is closed.

@@ -135,11 +135,11 @@ All stream, pause, XOFF, time and hold signals are synchronous to ``clk_i``. Arr
    * - tod_i
      - in
      - 64
-     - Time of day in nanoseconds from the PTP servo, sampled in every core cycle (see Time-aware gates).
+     - Time of day in nanoseconds from the PTP servo, sampled in each core cycle (see Time-aware gates).
    * - ru_hold_o, du_hold_o
      - out
      - 1
-     - Hold request of the port to its MAC merge sublayer, the hold of IEEE 802.3br (see Hold).
+     - Hold request of the port to its MAC merge sublayer, the hold of IEEE 802.3br (see Hold output).
    * - pclk_i
      - in
      - 1
@@ -359,9 +359,9 @@ A MAC without a merge sublayer is connected to the express stream alone. The por
 Time-aware gates
 ----------------
 
-Each egress port has eight gates, one for each egress priority, and can run a gate control list that opens and closes them against the time of day. A closed gate keeps new frames of its queue from starting, and a frame starts only if it will have ended on the wire before its gate closes. A started frame is never stopped by a gate, and no frame is dropped by the gate rules. The gate registers of a port (see Gate registers) are plain registers with a timed change of their own, which the epoch commit does not stage.
+Each egress port has eight gates, one for each egress priority, and can run a gate control list that opens and closes them against the time of day. A closed gate keeps new frames of its queue from starting, and a frame starts only if it will have ended on the wire before its gate closes. A started frame is never stopped by a gate, and no frame is dropped by the gate rules. The gate registers of a port (see Gate registers) are plain registers with a timed change, which the epoch commit does not stage.
 
-With GATE_CTRL.ENABLE clear every gate of the port is open, no frame is checked, the hold output is low, and the port behaves as in a build with GATE_EN at 0. Clearing ENABLE stops the operating list. Once ENABLE is set the gates take the states of GATE_CTRL.ADMIN_GATES, with no list running, until a change takes effect.
+With GATE_CTRL.ENABLE clear all gates of the port are open, no frame is checked, the hold output is low, and the port behaves as in a build with GATE_EN at 0. Clearing ENABLE stops the operating list. Once ENABLE is set the gates take the states of GATE_CTRL.ADMIN_GATES, with no list running, until a change takes effect.
 
 Time of day
 ~~~~~~~~~~~
@@ -373,7 +373,7 @@ Gate control lists
 
 Each port holds two lists of up to 32 entries. Software writes the administrative list (ADMIN_BASE_LO, ADMIN_BASE_HI, ADMIN_CYCLE, ADMIN_LENGTH and the entry registers), and the operating list runs, with its base time, cycle time and length shown in the OPER registers. The two swap when a change takes effect. From then on the administrative registers read the list that was operating before, or zeros if none was, and software rewrites what it wants to change next.
 
-A list has a length n, a base time B and a cycle time T in nanoseconds, and entries 0 to n-1. Entry i gives the gate states G_i (bit g set opens the gate of priority g), an operation and an interval D_i in nanoseconds. The operation also sets the hold state of the list, which is clear when a list starts to run and drives the hold output (see Hold).
+A list has a length n, a base time B and a cycle time T in nanoseconds, and entries 0 to n-1. Entry i gives the gate states G_i (bit g set opens the gate of priority g), an operation and an interval D_i in nanoseconds. The operation also sets the hold state of the list, which is clear when a list starts to run and drives the hold output (see Hold output).
 
 .. list-table::
    :header-rows: 1
@@ -406,8 +406,8 @@ An entry with S_i >= S + T does not run in that cycle. Intervals that add up to 
 
 The open run of a gate is the time from when it opens to when it next closes. A run of a gate that is open both at the end of a cycle and in entry 0 goes on into the next cycle.
 
-Changes
-~~~~~~~
+List changes
+~~~~~~~~~~~~
 
 Software writes the administrative list with its base time, cycle time and length, and then writes CONFIG_CHANGE with bit 0 set. A write with bit 0 clear does nothing. The request is checked in the core cycle of the write, at time of day t0, in the order below, and the first failure is reported in CHANGE_STATUS.CODE. A refused request changes nothing and sets GATE_EVENTS.REFUSED. An accepted one sets CHANGE_STATUS.PENDING, and CODE reads PENDING.
 
@@ -433,7 +433,7 @@ Software writes the administrative list with its base time, cycle time and lengt
      - REFUSED_CYCLE (6)
      - ADMIN_CYCLE is under 64 ns
 
-The change takes effect at its change time C, the first cycle start of the new list at or after both its base time and X = t0 + L. The lead L lets every frame started before t0 end on the wire before C, and gives hold its advance.
+The change takes effect at its change time C, the first cycle start of the new list at or after both its base time and X = t0 + L. The lead L lets the frames started before t0 end on the wire before C, and gives hold its advance.
 
 .. code-block:: text
 
@@ -448,7 +448,7 @@ Until C the gates follow the old list, or ADMIN_GATES when no list runs, and the
 Gate check
 ~~~~~~~~~~
 
-The transmit unit checks the frame at the head of each queue's selected-frame FIFO in every cycle against the gate of the queue's priority. The quantities below are formed per gate g from the true times of the list, in bytes at the port's RATE. Each saturates at 65,535 and is never below 0. The margin is the bytes of 32 ns at RATE, which covers the pipeline that forms them.
+The transmit unit checks the frame at the head of each queue's selected-frame FIFO in each cycle against the gate of the queue's priority. The quantities below are formed per gate g from the true times of the list, in bytes at the port's RATE. Each saturates at 65,535 and is never below 0. The margin is the bytes of 32 ns at RATE, which covers the pipeline that forms them.
 
 .. list-table::
    :header-rows: 1
@@ -481,24 +481,24 @@ A frame that may not start waits in its selected-frame FIFO and counts as paused
 
 SHORT_GATES (see Gate registers) shows the gates whose longest open run is too short for the longest frame, whose frames will overrun.
 
-Hold
-~~~~
+Hold output
+~~~~~~~~~~~
 
 The hold output of a port can be high only while its PREEMPT.ACTIVE and GATE_CTRL.ENABLE are set and a list runs. It rises HOLD_ADVANCE before the start of a set-and-hold entry, however many entries lie between, and falls at the start of a set-and-release entry. Hold is a registered output. It rises in the first core cycle in which the sampled ``tod_i`` is at or past that start less HOLD_ADVANCE, or up to 3 cycles later, and falls in the cycle in which the gates take the states of the set-and-release entry. Software includes these cycles in its margin of HOLD_ADVANCE. At a change or a restart hold follows the new list, whose hold state is clear at its start. OPER_STATE.HOLD shows the output.
 
 Time steps
 ~~~~~~~~~~
 
-A time step is seen in the cycle in which ``tod_i`` moved backward, or forward by more than 64 ns, since the cycle before. It sets GATE_EVENTS.STEP on every port whose ENABLE is set.
+A time step is seen in the cycle in which ``tod_i`` moved backward, or forward by more than 64 ns, since the cycle before. It sets GATE_EVENTS.STEP on each port whose ENABLE is set.
 
-On a port with a running list and no pending change, a step schedules a restart. The restart is a change to the same list, with the same base time, cycle time and entries, requested at t0 equal to the time of day after the step, and its change time is found as under Changes. While it is pending, OPER_STATE.STEP_PENDING is set, every gate and the hold output keep the state they had, and the gate check takes the restart time as a close of every gate, X until C is known and C from then on. At C the list starts again from entry 0 and GATE_EVENTS.CHANGED is set.
+On a port with a running list and no pending change, a step schedules a restart. The restart is a change to the same list, with the same base time, cycle time and entries, requested at t0 equal to the time of day after the step, and its change time is found as under List changes. While it is pending, OPER_STATE.STEP_PENDING is set, the gates and the hold output keep the state they had, and the gate check takes the restart time as a close of all gates, X until C is known and C from then on. At C the list starts again from entry 0 and GATE_EVENTS.CHANGED is set.
 
 On a port with a pending change, a step starts the search for C again, with t0 equal to the time of day after the step. The gates of the old list keep their state until C as for a restart. On a port with no running list and no pending change, a step has no other effect.
 
 Resets under a running schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A core reset stops every list, cancels every pending change and restart, and takes the hold outputs low. After it every gate is open, because ENABLE is clear, until software enables the port's gates and requests a change again. Frames cut by the reset end as described under Clocks and resets.
+A core reset stops the lists, cancels pending changes and restarts, and takes the hold outputs low. After it all gates are open, because ENABLE is clear, until software enables the port's gates and requests a change again. Frames cut by the reset end as described under Clocks and resets.
 
 A register-domain reset leaves the gates running. Lists run on, and a pending change or restart takes effect at its change time. A CONFIG_CHANGE write whose access had reached the core is carried out, and its result is in CHANGE_STATUS.
 

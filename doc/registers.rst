@@ -508,7 +508,7 @@ Class c (0 to 7) has 16 bins at 0x5000 + 0x40 c + 4 b, read-write and zero after
 Gate registers
 --------------
 
-Port p (0 to 9) has a block of 512 bytes at 0x6000 + 0x200 p, in the gate window from 0x6000 to 0x73FF. The gate registers are plain registers, and the timed changes of the lists are described under Time-aware gates in the interface specification. Registers marked *admin* hold the administrative list. After a change has taken effect they read the list that was operating before. ADMIN_BASE_LO and ADMIN_BASE_HI, OPER_BASE_LO and OPER_BASE_HI, and CHANGE_TIME_LO and CHANGE_TIME_HI each hold a 64-bit time in nanoseconds.
+Port p (0 to 9) has a block of 512 bytes at 0x6000 + 0x200 p, in the gate window from 0x6000 to 0x73FF. The gate registers are plain registers, and the timed changes of the lists are described under Time-aware gates in the interface specification. Registers marked *admin* hold the administrative list (see Gate control lists in the interface specification). ADMIN_BASE_LO and ADMIN_BASE_HI, OPER_BASE_LO and OPER_BASE_HI, and CHANGE_TIME_LO and CHANGE_TIME_HI each hold a 64-bit time in nanoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -722,7 +722,7 @@ COMMIT_STATUS.OVER names the first budget that does not fit, with the pools chec
      - BUFFER
      - The four pool sizes plus HEADROOM_REGION exceed 16,384 cells.
 
-CHANGE_STATUS.CODE gives the result of the last request for a change of the gate list of its port (see Changes in the interface specification for the order of the checks).
+CHANGE_STATUS.CODE gives the result of the last request for a change of the gate list of its port (see List changes in the interface specification for the order of the checks).
 
 .. list-table::
    :header-rows: 1
