@@ -361,7 +361,7 @@ Time-aware gates
 
 Each egress port has eight gates, one for each egress priority, and can run a gate control list that opens and closes them against the time of day. A closed gate keeps new frames of its queue from starting, and a frame starts only if it will have ended on the wire before its gate closes. A started frame is never stopped by a gate, and no frame is dropped by the gate rules. The gate registers of a port (see Gate registers) are plain registers with a timed change, which the epoch commit does not stage.
 
-With GATE_CTRL.ENABLE clear all gates of the port are open, no frame is checked, the hold output is low, and the port behaves as in a build with GATE_EN at 0. Clearing ENABLE stops the operating list. Once ENABLE is set the gates take the states of GATE_CTRL.ADMIN_GATES, with no list running, until a change takes effect.
+With GATE_CTRL.ENABLE clear all gates of the port are open, no frame is checked, the hold output is low, and the port behaves as in a build with GATE_EN at 0. Clearing ENABLE stops the operating list and drops a pending restart. OPER_STATE.RUNNING and STEP_PENDING clear, while OPER_STATE.ENTRY and the other OPER registers keep their last values. Once ENABLE is set the gates take the states of GATE_CTRL.ADMIN_GATES, with no list running, until a change takes effect.
 
 Time of day
 ~~~~~~~~~~~
@@ -441,7 +441,7 @@ The change takes effect at its change time C, the first cycle start of the new l
    C = B                                     when B >= X
    C = X + ((T - ((X - B) mod T)) mod T)     otherwise
 
-The first term of L, 4,096 ns, is the unit's own work, and C is known within that time of t0. W is the wire time at RATE, in nanoseconds rounded up, of 9,216 + WIRE_OVERHEAD + ALLOWANCE bytes and an egress FIFO of the port, which holds 256 bytes on an RU port and 1,024 bytes on a DU port. Once C is known, CHANGE_STATUS.TIME_KNOWN is set and CHANGE_TIME holds it. For example, an RU port with the reset RATE of 3.125 bytes per ns, WIRE_OVERHEAD 20, ALLOWANCE 0 and HOLD_ADVANCE 0 has W = 3,038 ns (9,492 bytes) and L = 7,134 ns. A change to a list with B = 0 and T = 1,000,000 requested at t0 = 10,000,500 has X = 10,007,634 and takes effect at C = 11,000,000.
+The first term of L, 4,096 ns, is the unit's own work, and C is known within that time of t0. W is the wire time at RATE, in nanoseconds rounded up, of 9,216 + WIRE_OVERHEAD + ALLOWANCE bytes and the egress FIFO of one stream, which holds 256 bytes on an RU port and 1,024 bytes on a DU port. Once C is known, CHANGE_STATUS.TIME_KNOWN is set and CHANGE_TIME holds it. For example, an RU port with the reset RATE of 3.125 bytes per ns, WIRE_OVERHEAD 20, ALLOWANCE 0 and HOLD_ADVANCE 0 has W = 3,038 ns (9,492 bytes) and L = 7,134 ns. A change to a list with B = 0 and T = 1,000,000 requested at t0 = 10,000,500 has X = 10,007,634 and takes effect at C = 11,000,000.
 
 Until C the gates follow the old list, or ADMIN_GATES when no list runs, and the gate check counts C as a close. In the first core cycle with ``tod_i`` at or past C, the new list becomes the operating list and starts its first cycle at C with entry 0, and the cycle of the old list is cut there. CHANGE_STATUS.CODE then reads DONE, PENDING clears, OPER_STATE.RUNNING is set and GATE_EVENTS.CHANGED is set.
 
@@ -459,7 +459,7 @@ The transmit unit checks the frame at the head of each queue's selected-frame FI
    * - open
      - The gate state now, ADMIN_GATES bit g while no list runs.
    * - room
-     - For an open gate, the bytes from now until the gate closes, less ALLOWANCE and the margin. The gate closes at the end of its open run in the operating list, or at the change or restart time when that comes first. While a change is pending with C known, a gate that is open up to C and is opened by entry 0 of the new list gets the new list's open run from C in addition. While C is not yet known, X takes its place, with nothing added. A gate that never closes reads 65,535, and a closed gate reads 0.
+     - For an open gate, the bytes from now until the gate closes, less ALLOWANCE and the margin. The gate closes at the end of its open run in the operating list, or at the change or restart time when that comes first. While a change is pending with C known, a gate that is open up to C and is opened by entry 0 of the new list gets the new list's open run from C in addition. While C is not yet known X takes its place. The addition is made only for a change with C known, never for a restart. A gate that never closes reads 65,535, and a closed gate reads 0.
    * - relief, relief room
      - Relief is set when the hold state is set in the entry that ends the open run, and the gate is open in the set-and-release entry that ends that hold. Relief room is then the bytes of the open run that starts at that release, less ALLOWANCE. Both are 0 otherwise, and while a change or a restart is pending.
    * - until open
@@ -484,21 +484,27 @@ SHORT_GATES (see Gate registers) shows the gates whose longest open run is too s
 Hold output
 ~~~~~~~~~~~
 
-The hold output of a port can be high only while its PREEMPT.ACTIVE and GATE_CTRL.ENABLE are set and a list runs. It rises HOLD_ADVANCE before the start of a set-and-hold entry, however many entries lie between, and falls at the start of a set-and-release entry. Hold is a registered output. It rises in the first core cycle in which the sampled ``tod_i`` is at or past that start less HOLD_ADVANCE, or up to 3 cycles later, and falls in the cycle in which the gates take the states of the set-and-release entry. Software includes these cycles in its margin of HOLD_ADVANCE. At a change or a restart hold follows the new list, whose hold state is clear at its start. OPER_STATE.HOLD shows the output.
+The hold output of a port can be high only while its PREEMPT.ACTIVE and GATE_CTRL.ENABLE are set. It is then high at time t when the hold state of the list is set at t, or when the next set-and-hold entry starts at most HOLD_ADVANCE after t. The entries counted are those that will run, which are the entries of the operating list up to the time of a pending change or restart and those of the new list from that time. The hold state is clear while no list runs.
+
+Hold therefore rises HOLD_ADVANCE before the start of a set-and-hold entry, however many entries lie between, and falls at the start of a set-and-release entry. It stays high through a set-and-release entry that starts at most HOLD_ADVANCE before the next set-and-hold entry. When the list of a pending change or restart begins with a set-and-hold entry, hold rises HOLD_ADVANCE before C, which is known by then because the lead contains HOLD_ADVANCE.
+
+Hold is a registered output. It changes in the first core cycle in which the sampled ``tod_i`` is at or past the time at which it is due to change, or up to 3 cycles later. Software includes these cycles in its margin of HOLD_ADVANCE. OPER_STATE.HOLD shows the output.
 
 Time steps
 ~~~~~~~~~~
 
 A time step is seen in the cycle in which ``tod_i`` moved backward, or forward by more than 64 ns, since the cycle before. It sets GATE_EVENTS.STEP on each port whose ENABLE is set.
 
-On a port with a running list and no pending change, a step schedules a restart. The restart is a change to the same list, with the same base time, cycle time and entries, requested at t0 equal to the time of day after the step, and its change time is found as under List changes. While it is pending, OPER_STATE.STEP_PENDING is set, the gates and the hold output keep the state they had, and the gate check takes the restart time as a close of all gates, X until C is known and C from then on. At C the list starts again from entry 0 and GATE_EVENTS.CHANGED is set.
+On a port with a running list and neither a change nor a restart pending, a step schedules a restart. The restart is a change to the same list, with the same base time, cycle time and entries, requested at t0 equal to the time of day after the step, and its change time is found as under List changes. While it is pending, OPER_STATE.STEP_PENDING is set, the gates and the hold state keep the state they had, and the gate check takes the restart time as a close of all gates, X until C is known and C from then on. At C the list starts again from entry 0, STEP_PENDING clears and GATE_EVENTS.CHANGED is set.
 
-On a port with a pending change, a step starts the search for C again, with t0 equal to the time of day after the step. The gates of the old list keep their state until C as for a restart. On a port with no running list and no pending change, a step has no other effect.
+A restart leaves CHANGE_STATUS.PENDING and CODE as they were, and TIME_KNOWN and CHANGE_TIME report its change time as they do for a change. It runs the operating list again and leaves the administrative list in place, which software may write while the restart is pending.
+
+On a port with a pending change or restart, a step starts the search for C again, with t0 equal to the time of day after the step, and TIME_KNOWN is clear until the new C is known. The gates and the hold state then stay as they are until C, as for a restart. On a port with no running list and no pending change, a step has no other effect.
 
 Resets under a running schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A core reset stops the lists, cancels pending changes and restarts, and takes the hold outputs low. After it all gates are open, because ENABLE is clear, until software enables the port's gates and requests a change again. Frames cut by the reset end as described under Clocks and resets.
+A core reset stops the lists and cancels pending changes and restarts. After it all gates are open, because ENABLE is clear, until software enables the port's gates and requests a change again. Frames cut by the reset end as described under Clocks and resets.
 
 A register-domain reset leaves the gates running. Lists run on, and a pending change or restart takes effect at its change time. A CONFIG_CHANGE write whose access had reached the core is carried out, and its result is in CHANGE_STATUS.
 
@@ -710,9 +716,13 @@ Where two requests can meet on one address or resource, the outcome is as follow
      - Refused with REFUSED_PENDING, which sets GATE_EVENTS.REFUSED. The pending change or restart goes on unchanged.
    * - A write to the administrative list of a port while its change is pending
      - Completes with PSLVERR and changes nothing. Reads of the list are carried out.
-   * - A write to RATE, ALLOWANCE, HOLD_ADVANCE, HOLD_BYTES or GATE_CTRL, during the pass of the port or not
-     - The new value takes effect in the gate check within 256 cycles of the write, the time of one pass over the port's lists. Until then the check takes the old or the new value of each quantity, and never allows a start that both the old and the new values would refuse. A change of WIRE_OVERHEAD also starts a pass.
+   * - CONFIG_CHANGE in the cycle of a time step
+     - The request is checked as if the step had scheduled no restart. An accepted change takes the time of day of that cycle, after the step, as t0, and no restart is scheduled. After a refusal the step acts as in any other cycle.
+   * - A write to RATE, ALLOWANCE, HOLD_ADVANCE or the port's WIRE_OVERHEAD, during a pass of the port or not
+     - The write starts a pass over the port's lists, and the gate check uses the new value within 2,048 cycles of the write. Until that pass has finished the check never allows a start that both the old and the new values would refuse.
+   * - A write to HOLD_BYTES or GATE_CTRL, during a pass of the port or not
+     - The new value takes effect within 4 cycles of the write.
    * - GATE_CTRL.ENABLE cleared while a change is pending
-     - The change is cancelled with the operating list. CHANGE_STATUS.PENDING clears and CODE keeps its value.
+     - The change is cancelled, and GATE_EVENTS.REFUSED is not set. CHANGE_STATUS.PENDING clears and CODE reads REFUSED_DISABLED.
 
 .. include:: registers.rst
