@@ -16,7 +16,7 @@ Access rules
 * Counters are 64 bits wide and wrap. A read of the low word takes the whole counter in one core cycle, returns its low word and latches its high word. A read of the high word of any counter returns the latch, which is zero after a core reset. The latch is shared by all counters, so the low and high reads of one counter must be back to back.
 * A counter or histogram bin read in the core cycle of an event returns the value before that event, and the next read includes it. A value is never a mix of the two.
 * Registers marked *staged* hold a shadow value that takes effect only through a commit (see Reconfiguration). Reading them returns the shadow value.
-* With MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN or GATE_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH, the histogram bins, the preemption registers and the gate registers.
+* With MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN or GATE_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH, the histogram bins, the preemption registers and every offset of the gate window, listed or not.
 
 Global registers
 ----------------
@@ -543,7 +543,7 @@ Port p (0 to 9) has a block of 512 bytes at 0x6000 + 0x200 p, in the gate window
      - ADMIN_LENGTH
      - RW admin
      - 0
-     - [5:0] administrative list length.
+     - [5:0] administrative list length, stored as written.
    * - 0x014
      - CONFIG_CHANGE
      - WO
@@ -553,7 +553,7 @@ Port p (0 to 9) has a block of 512 bytes at 0x6000 + 0x200 p, in the gate window
      - CHANGE_STATUS
      - RO
      - 0
-     - [3:0] CODE (see Error codes), the result of the last CONFIG_CHANGE write with bit 0 set, or DONE once the accepted change has taken effect. [4] PENDING, an accepted change waits for its change time. [5] TIME_KNOWN, CHANGE_TIME holds the change time of the pending change.
+     - [3:0] CODE, the outcome of the last change requested (see Error codes). [4] PENDING, an accepted change waits for its change time. [5] TIME_KNOWN, CHANGE_TIME holds the change time of the pending change or restart.
    * - 0x01C
      - OPER_STATE
      - RO
@@ -613,7 +613,7 @@ Port p (0 to 9) has a block of 512 bytes at 0x6000 + 0x200 p, in the gate window
      - GATE_OVERRUNS
      - RW
      - 0
-     - [31:0] frames started too long for any window of their gate. It wraps, and a write of any value clears it.
+     - [31:0] frames started too long for any window of their gate. It wraps, and a write of any value clears it. A frame started in the cycle of the clear counts after it.
    * - 0x04C
      - SHORT_GATES
      - RO
@@ -623,7 +623,7 @@ Port p (0 to 9) has a block of 512 bytes at 0x6000 + 0x200 p, in the gate window
      - GATE_EVENTS
      - W1C
      - 0
-     - [0] CHANGED (a change or a restart took effect), [1] REFUSED (a CONFIG_CHANGE was refused), [2] STEP (a time step was seen), [3] OVERRUN (a frame started too long for any window). Writing one clears a bit.
+     - [0] CHANGED (a change or a restart took effect), [1] REFUSED (a CONFIG_CHANGE was refused), [2] STEP (a time step was seen), [3] OVERRUN (a frame started too long for any window). Writing one clears a bit. A bit set by an event in the cycle it is cleared stays set.
    * - 0x100 + 8i
      - ENTRY_GATES[i]
      - RW admin
@@ -754,4 +754,4 @@ CHANGE_STATUS.CODE gives the result of the last request for a change of the gate
      - ADMIN_CYCLE is below the minimum.
    * - 7
      - REFUSED_DISABLED
-     - GATE_CTRL.ENABLE is clear.
+     - GATE_CTRL.ENABLE was clear, or was cleared while the change was pending.
