@@ -110,9 +110,11 @@ lub_gate keeps the gate control lists of the ten egress ports in one RAM behind 
 
 A change time needs the remainder of the time from the base time to the earliest change by the cycle time, and the wire time in the lead needs a division of bytes by RATE. Neither uses a divider. One shift-and-subtract unit, shared by the ports in turn, forms one bit of the remainder or quotient a cycle, so that each change time is found within the unit's own work time in the lead.
 
-The lists are never searched while they run. When a change is accepted, and when RATE, ALLOWANCE, HOLD_ADVANCE or WIRE_OVERHEAD of a port changes, one pass over the lists concerned stores what the runtime needs. Per entry and gate it stores the run that follows the entry's end in bytes at RATE, whether hold is set where an open run ends, and the open run that follows the release of that hold. Per entry it stores the time from the entry's end to the next hold rise, and per gate the longest open run, from which SHORT_GATES is set. Entries cut from the cycle are skipped. The pass of one port takes at most 256 cycles, and the ports share the pass unit in turn.
+The lists are never searched while they run. When a change is accepted, and when RATE, ALLOWANCE, HOLD_ADVANCE or WIRE_OVERHEAD of a port changes, one pass over the lists concerned stores what the runtime needs. Per entry and gate it stores the run that follows the entry's end in bytes at RATE, whether hold is set where an open run ends, and the open run that follows the release of that hold. Per entry it stores the time from the entry's end to the start of the next set-and-hold entry, and per gate the longest open run, from which SHORT_GATES is set. Entries cut from the cycle are skipped. The pass of one port takes at most 256 cycles, and the ports share the pass unit in turn.
 
 Each port has one multiplier, which turns the time left in its current entry into bytes at RATE in each cycle. Adding the stored run of each gate gives its room and the bytes until it opens. While a change is pending the same multiplier also gives the bytes up to the change time, taking turns with the current entry. The margin taken off these quantities covers the pipeline from the sampled time of day to the start of a frame.
+
+Hold is set while the hold state of the list is set, or while the next set-and-hold entry that will run starts at most HOLD_ADVANCE ahead. Within the running list that time is the time left in the current entry plus the stored time. Across a change or restart time it is the time to the change time plus the new list's time to its first set-and-hold entry, which entry 0 in registers and its stored time give.
 
 The view of each port is registered in lub_gate, and the transmit units see nothing else of the lists. Each transmit stream makes the gate check in its start arbiter, against the bytes still to send on that stream, next to the pause check. A frame started too long for any window raises the port's overrun back to lub_gate, which counts it. lub_top marks a queue whose gate is closed as paused for its scheduler, so the schedulers are unchanged.
 
