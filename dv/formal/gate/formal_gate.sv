@@ -331,6 +331,7 @@ module formal_gate
   logic [NUM_OUT-1:0][NUM_STREAMS-1:0]                prop_closed;
   logic [NUM_OUT-1:0][NUM_STREAMS-1:0]                prop_fits;
   logic [NUM_OUT-1:0][NUM_STREAMS-1:0]                picks_one;
+  logic [NUM_OUT-1:0]                                 prop_wait;
   logic [NUM_OUT-1:0]                                 prop_no_stray;
   logic [NUM_OUT-1:0]                                 prop_pulsed;
   logic [NUM_OUT-1:0][  NUM_PRIOS-1:0]                shadow_ok;
@@ -341,6 +342,7 @@ module formal_gate
   logic [NUM_OUT-1:0]                                 seen_relief;
   logic [NUM_OUT-1:0]                                 seen_fit_behind;
   logic [NUM_OUT-1:0]                                 seen_closed_wait;
+  logic [NUM_OUT-1:0]                                 seen_below_strict;
 
   for (genvar p = 0; p < NUM_OUT; p++) begin : g_shadow
     logic           [NUM_STREAMS-1:0]                start;
@@ -357,6 +359,8 @@ module formal_gate
     logic           [  NUM_PRIOS-1:0]                waiting;
     bytes_t         [NUM_STREAMS-1:0]                ahead;
     bytes_t         [  NUM_PRIOS-1:0]                front_len;
+    logic           [  NUM_PRIOS-1:0]                front_strict;
+    logic           [  NUM_PRIOS-1:0]                held_back;
     tally_t                                          must_now;
     tally_t                                          must_q;
     tally_t                                          pulses_q;
@@ -415,7 +419,7 @@ module formal_gate
     end
 
     for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_queue
-      // selected frames in queue order, two at most, with the length of each
+      // selected frames in queue order, two at most, with the length and strictness of each
       logic   [            1:0]                  count_q;
       logic   [            1:0]                  count_kept;
       logic   [            1:0]                  count_popped;
@@ -423,6 +427,9 @@ module formal_gate
       logic   [            1:0][FRAME_LEN_W-1:0] len_q;
       logic   [            1:0][FRAME_LEN_W-1:0] len_kept;
       logic   [            1:0][FRAME_LEN_W-1:0] len_d;
+      logic   [            1:0]                  strict_q;
+      logic   [            1:0]                  strict_kept;
+      logic   [            1:0]                  strict_d;
       logic                                      returned;
       logic                                      pushed;
       logic   [NUM_STREAMS-1:0]                  picked;
@@ -437,38 +444,46 @@ module formal_gate
         end
       end
 
-      // a return reports a pop of the cycle prior, so it goes first
+      // a return reports a pop of the cycle before, so it goes first
       always_comb begin
         count_kept = count_q;
         len_kept   = len_q;
+        strict_kept = strict_q;
         if (returned && (count_q != '0)) begin
           count_kept  = count_q - 1'b1;
           len_kept[0] = len_q[1];
+          strict_kept[0] = strict_q[1];
         end
         count_popped = count_kept;
         len_d = len_kept;
+        strict_d = strict_kept;
         if ((picked != '0) && (count_kept != '0)) begin
           count_popped = count_kept - 1'b1;
           len_d[0] = len_kept[1];
+          strict_d[0] = strict_kept[1];
         end
         count_d = count_popped;
         if (pushed && (count_popped != 2'd2)) begin
           len_d[count_popped[0]] = head_len_i[p*NUM_PRIOS+q];
+          strict_d[count_popped[0]] = sel_strict[p];
           count_d = count_popped + 1'b1;
         end
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          count_q <= '0;
-          len_q   <= '0;
+          count_q  <= '0;
+          len_q    <= '0;
+          strict_q <= '0;
         end else begin
-          count_q <= count_d;
-          len_q   <= len_d;
+          count_q  <= count_d;
+          len_q    <= len_d;
+          strict_q <= strict_d;
         end
       end
 
       assign front_len[q] = bytes_t'(len_kept[0]);
+      assign front_strict[q] = (count_kept != '0) && strict_kept[0];
 
       assign shadow_ok[p][q] = (!returned || (count_q != '0))
           && ((picked == '0) || (count_kept != '0)) && (picked != '1)
@@ -514,6 +529,41 @@ module formal_gate
       assign must[s] = start[s] && view.check && !fits;
       assign relieved[s] = start[s] && view.check && fits && !plain;
       assign behind[s] = start[s] && view.check && fits && !idle;
+    end
+
+    // strict heads that are not paused and that their gate keeps from starting on the express
+    // stream
+    always_comb begin
+      for (int w = 0; w < NUM_PRIOS; w++) begin
+        bytes_t need;
+        logic   fits;
+        logic   too_long;
+        need = front_len[w] + overhead;
+        fits = prior.open[w] && (need + ahead[EXPRESS] <= bytes_t'(prior.room[w]));
+        too_long = need > bytes_t'(prior.longest[w]);
+        held_back[w] = view.check && front_strict[w] && !pause_i[p][w]
+            && (!view.open[w] || !(fits || (too_long && prior.open[w] && (ahead[EXPRESS] == '0))));
+      end
+    end
+
+    // a frame that starts on the express stream below a held-back strict head ends before that
+    // head's gate opens
+    always_comb begin
+      logic [PRIO_W-1:0] idx;
+      bytes_t need;
+      idx = g_rule[EXPRESS].idx;
+      need = g_rule[EXPRESS].need;
+      prop_wait[p] = 1'b1;
+      seen_below_strict[p] = 1'b0;
+      for (int w = 0; w < NUM_PRIOS; w++) begin
+        if (start[EXPRESS] && view.check && held_back[w] && (PRIO_W'(w) != idx)
+            && (!front_strict[idx] || (PRIO_W'(w) > idx))) begin
+          seen_below_strict[p] = 1'b1;
+          if (need + ahead[EXPRESS] > bytes_t'(prior.until_open[w])) begin
+            prop_wait[p] = 1'b0;
+          end
+        end
+      end
     end
 
     // one overrun pulse for each start that did not fit, within OVERRUN_LAG cycles
@@ -570,6 +620,9 @@ module formal_gate
       assert (&prop_fits);
       assert (&bytes_ok);
 `endif
+`ifdef CHECK_WAIT
+      assert (&prop_wait);
+`endif
 `ifdef CHECK_OVERRUN
       assert (&prop_no_stray);
       assert (&prop_pulsed);
@@ -580,6 +633,7 @@ module formal_gate
       cover (seen_fit_behind[0]);
       cover (seen_closed_wait[0]);
       cover (overrun[0]);
+      cover (seen_below_strict[0]);
 `endif
     end
   end
@@ -593,6 +647,8 @@ module formal_gate
   assume property (@(posedge clk_i) disable iff (!rst_ni) env_reads);
 
   for (genvar p = 0; p < NUM_OUT; p++) begin : g_check
+    StrictWaitRule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) prop_wait[p]);
     NoOverrunPulseUnowed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) prop_no_stray[p]);
     OverrunPulsed :

@@ -77,6 +77,7 @@ module tb_formal_gate #(
   int unsigned relief_starts;
   int unsigned behind_starts;
   int unsigned closed_waits;
+  int unsigned below_strict;
 
   // spells of pause, stall and disable, each with its own end cycle
   int unsigned pause_until[NUM_OUT][NUM_PRIOS];
@@ -266,6 +267,7 @@ module tb_formal_gate #(
       relief_starts += 32'(u_harness.seen_relief[p]);
       behind_starts += 32'(u_harness.seen_fit_behind[p]);
       closed_waits += 32'(u_harness.seen_closed_wait[p]);
+      below_strict += 32'(u_harness.seen_below_strict[p]);
     end
   endfunction
 
@@ -284,6 +286,7 @@ module tb_formal_gate #(
     relief_starts = 0;
     behind_starts = 0;
     closed_waits = 0;
+    below_strict = 0;
     for (int p = 0; p < int'(NUM_OUT); p++) begin
       disable_until[p] = 0;
       list_until[p] = 0;
@@ -312,8 +315,9 @@ module tb_formal_gate #(
     $display("formal_gate: %0d started under relief, %0d overran with %0d pulses", relief_starts,
              overruns, pulses);
     $display("formal_gate: %0d starts while a queue waited at a closed gate", closed_waits);
+    $display("formal_gate: %0d express starts below a strict head held by its gate", below_strict);
     if (gated_starts == 0 || behind_starts == 0 || relief_starts == 0 || overruns == 0
-        || closed_waits == 0) begin
+        || closed_waits == 0 || below_strict == 0) begin
       $error("the run missed a case it is meant to cover");
     end else begin
       $display("TEST PASSED");
