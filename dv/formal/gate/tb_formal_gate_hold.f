@@ -6,5 +6,6 @@
 ../../../rtl/lub_gate_pass.sv
 ../../../rtl/lub_gate_port_view.sv
 ../../../rtl/lub_gate_port.sv
+../../../rtl/lub_gate_regs.sv
 ../../../rtl/lub_gate.sv
 tb_formal_gate_hold.sv
