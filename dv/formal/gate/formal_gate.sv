@@ -13,6 +13,8 @@ module formal_gate
     // bytes ahead counted exactly from tkeep, or as whole beats, the upper bound that the rule
     // allows, which makes the fit a stronger property
     parameter bit BYTE_AHEAD = 1'b1,
+    // a second unit with every gate open, for the proof that a clear check changes nothing
+    parameter bit TWIN = 1'b0,
     localparam int unsigned NQ = NUM_OUT * NUM_PRIOS,
     localparam int unsigned LQ_W = $clog2(NQ),
     localparam int unsigned KEEP_W = DATA_W / 8
@@ -191,7 +193,29 @@ module formal_gate
     assign sel_stream[p] = STREAM_EXPRESS;
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
+  // outputs of the unit that only the twin compares
+  logic a_pop_valid;
+  logic [LQ_W-1:0] a_pop_queue;
+  logic a_chain_rd_valid;
+  lub_ptr_t a_chain_rd_ptr;
+  logic a_rel_valid;
+  lub_release_t a_rel;
+  logic [NUM_RU-1:0] a_rel_members;
+  logic [NQ-1:0][1:0] a_out_frames;
+  lub_ptr_t a_rd_ptr;
+  logic a_rd_lossless;
+  logic [NUM_OUT-1:0][DATA_W-1:0] a_m_tdata;
+  logic [NUM_OUT-1:0][RES_TIME_W-1:0] a_m_tuser;
+  logic [NUM_OUT-1:0][DATA_W-1:0] a_pm_tdata;
+  logic [NUM_OUT-1:0][RES_TIME_W-1:0] a_pm_tuser;
+  logic [NUM_OUT-1:0] a_boundary;
+  logic [NUM_OUT-1:0] a_open;
+  logic [NUM_OUT-1:0][NUM_STREAMS-1:0] a_txf_valid;
+  logic [NUM_OUT-1:0][NUM_STREAMS-1:0][FRAME_LEN_W-1:0] a_txf_len;
+  logic [NUM_OUT-1:0][NUM_STREAMS-1:0][PRIO_W-1:0] a_txf_prio;
+  logic [NUM_OUT-1:0][NUM_STREAMS-1:0][PRIO_W-1:0] a_txf_cls;
+  logic [NUM_OUT-1:0][NUM_STREAMS-1:0][RES_TIME_W-1:0] a_txf_res_time;
+
   lub_tx #(
       .NUM_OUT   (NUM_OUT),
       .DATA_W    (DATA_W),
@@ -212,20 +236,20 @@ module formal_gate
       .room_o          (room),
       .queue_busy_o    (queue_busy),
       .head_i          (head),
-      .pop_valid_o     (),
-      .pop_queue_o     (),
-      .chain_rd_valid_o(),
-      .chain_rd_ptr_o  (),
+      .pop_valid_o     (a_pop_valid),
+      .pop_queue_o     (a_pop_queue),
+      .chain_rd_valid_o(a_chain_rd_valid),
+      .chain_rd_ptr_o  (a_chain_rd_ptr),
       .chain_rd_data_i (chain_rd_data_i),
-      .rel_valid_o     (),
-      .rel_o           (),
-      .rel_members_o   (),
+      .rel_valid_o     (a_rel_valid),
+      .rel_o           (a_rel),
+      .rel_members_o   (a_rel_members),
       .ret_valid_o     (ret_valid),
       .ret_frame_o     (ret_frame),
-      .out_frames_o    (),
+      .out_frames_o    (a_out_frames),
       .rd_valid_o      (rd_valid),
-      .rd_ptr_o        (),
-      .rd_lossless_o   (),
+      .rd_ptr_o        (a_rd_ptr),
+      .rd_lossless_o   (a_rd_lossless),
       .rd_tag_o        (rd_tag),
       .rd_ready_i      (rd_ready_i),
       .rdata_valid_i   (rdata_valid_i),
@@ -238,27 +262,188 @@ module formal_gate
       .gate_i          (view_q),
       .wire_overhead_i (wire_overhead_i),
       .gate_overrun_o  (overrun),
-      .m_tdata_o       (),
+      .m_tdata_o       (a_m_tdata),
       .m_tkeep_o       (m_tkeep),
       .m_tlast_o       (m_tlast),
-      .m_tuser_o       (),
+      .m_tuser_o       (a_m_tuser),
       .m_tvalid_o      (m_tvalid),
       .m_tready_i      (m_tready_i),
-      .pm_tdata_o      (),
+      .pm_tdata_o      (a_pm_tdata),
       .pm_tkeep_o      (pm_tkeep),
       .pm_tlast_o      (pm_tlast),
-      .pm_tuser_o      (),
+      .pm_tuser_o      (a_pm_tuser),
       .pm_tvalid_o     (pm_tvalid),
       .pm_tready_i     (pm_tready_i),
-      .boundary_o      (),
-      .open_o          (),
-      .txf_valid_o     (),
-      .txf_len_o       (),
-      .txf_prio_o      (),
-      .txf_cls_o       (),
-      .txf_res_time_o  ()
+      .boundary_o      (a_boundary),
+      .open_o          (a_open),
+      .txf_valid_o     (a_txf_valid),
+      .txf_len_o       (a_txf_len),
+      .txf_prio_o      (a_txf_prio),
+      .txf_cls_o       (a_txf_cls),
+      .txf_res_time_o  (a_txf_res_time)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // With TWIN, a second unit sees every gate open with the check clear, the first unit a view
+  // with the check clear and free other fields, and both must drive the same outputs.
+  logic prop_twin;
+  logic env_twin;
+
+  always_comb begin
+    env_twin = 1'b1;
+    for (int p = 0; p < int'(NUM_OUT); p++) begin
+      env_twin &= !TWIN || !view_i[p].check;
+    end
+  end
+
+  if (TWIN) begin : g_twin
+    lub_gate_view_t [NUM_OUT-1:0] twin_view;
+    logic [NUM_OUT-1:0] b_sel_ready;
+    logic [NUM_OUT-1:0][NUM_STREAMS-1:0] b_lookahead_ok;
+    logic [NQ-1:0] b_room;
+    logic [NQ-1:0][NUM_STREAMS-1:0] b_queue_busy;
+    logic b_pop_valid;
+    logic [LQ_W-1:0] b_pop_queue;
+    logic b_chain_rd_valid;
+    lub_ptr_t b_chain_rd_ptr;
+    logic b_rel_valid;
+    lub_release_t b_rel;
+    logic [NUM_RU-1:0] b_rel_members;
+    logic b_ret_valid;
+    lub_frame_t b_ret_frame;
+    logic [NQ-1:0][1:0] b_out_frames;
+    logic b_rd_valid;
+    lub_ptr_t b_rd_ptr;
+    logic b_rd_lossless;
+    lub_port_t b_rd_tag;
+    logic [NUM_OUT-1:0] b_gate_overrun;
+    logic [NUM_OUT-1:0][DATA_W-1:0] b_m_tdata;
+    logic [NUM_OUT-1:0][KEEP_W-1:0] b_m_tkeep;
+    logic [NUM_OUT-1:0] b_m_tlast;
+    logic [NUM_OUT-1:0][RES_TIME_W-1:0] b_m_tuser;
+    logic [NUM_OUT-1:0] b_m_tvalid;
+    logic [NUM_OUT-1:0][DATA_W-1:0] b_pm_tdata;
+    logic [NUM_OUT-1:0][KEEP_W-1:0] b_pm_tkeep;
+    logic [NUM_OUT-1:0] b_pm_tlast;
+    logic [NUM_OUT-1:0][RES_TIME_W-1:0] b_pm_tuser;
+    logic [NUM_OUT-1:0] b_pm_tvalid;
+    logic [NUM_OUT-1:0] b_boundary;
+    logic [NUM_OUT-1:0] b_open;
+    logic [NUM_OUT-1:0][NUM_STREAMS-1:0] b_txf_valid;
+    logic [NUM_OUT-1:0][NUM_STREAMS-1:0][FRAME_LEN_W-1:0] b_txf_len;
+    logic [NUM_OUT-1:0][NUM_STREAMS-1:0][PRIO_W-1:0] b_txf_prio;
+    logic [NUM_OUT-1:0][NUM_STREAMS-1:0][PRIO_W-1:0] b_txf_cls;
+    logic [NUM_OUT-1:0][NUM_STREAMS-1:0][RES_TIME_W-1:0] b_txf_res_time;
+
+    always_comb begin
+      for (int p = 0; p < int'(NUM_OUT); p++) begin
+        twin_view[p] = gate_view_open();
+      end
+    end
+
+    lub_tx #(
+        .NUM_OUT   (NUM_OUT),
+        .DATA_W    (DATA_W),
+        .QUEUE_BASE(QUEUE_BASE),
+        .FIFO_CELLS(FIFO_CELLS),
+        .PREEMPT_EN(1'b1)
+    ) u_twin (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .init_done_i     (init_done_i),
+        .now_i           ('0),
+        .sel_valid_i     (sel_valid),
+        .sel_prio_i      (sel_prio),
+        .sel_strict_i    (sel_strict),
+        .sel_stream_i    (sel_stream),
+        .sel_ready_o     (b_sel_ready),
+        .lookahead_ok_o  (b_lookahead_ok),
+        .room_o          (b_room),
+        .queue_busy_o    (b_queue_busy),
+        .head_i          (head),
+        .pop_valid_o     (b_pop_valid),
+        .pop_queue_o     (b_pop_queue),
+        .chain_rd_valid_o(b_chain_rd_valid),
+        .chain_rd_ptr_o  (b_chain_rd_ptr),
+        .chain_rd_data_i (chain_rd_data_i),
+        .rel_valid_o     (b_rel_valid),
+        .rel_o           (b_rel),
+        .rel_members_o   (b_rel_members),
+        .ret_valid_o     (b_ret_valid),
+        .ret_frame_o     (b_ret_frame),
+        .out_frames_o    (b_out_frames),
+        .rd_valid_o      (b_rd_valid),
+        .rd_ptr_o        (b_rd_ptr),
+        .rd_lossless_o   (b_rd_lossless),
+        .rd_tag_o        (b_rd_tag),
+        .rd_ready_i      (rd_ready_i),
+        .rdata_valid_i   (rdata_valid_i),
+        .rdata_tag_i     (rdata_tag),
+        .rdata_i         ('0),
+        .pause_i         (pause_i),
+        .port_enable_i   (port_enable_i),
+        .flush_valid_i   (flush_valid_i),
+        .flush_queue_i   (flush_queue_i),
+        .gate_i          (twin_view),
+        .wire_overhead_i (wire_overhead_i),
+        .gate_overrun_o  (b_gate_overrun),
+        .m_tdata_o       (b_m_tdata),
+        .m_tkeep_o       (b_m_tkeep),
+        .m_tlast_o       (b_m_tlast),
+        .m_tuser_o       (b_m_tuser),
+        .m_tvalid_o      (b_m_tvalid),
+        .m_tready_i      (m_tready_i),
+        .pm_tdata_o      (b_pm_tdata),
+        .pm_tkeep_o      (b_pm_tkeep),
+        .pm_tlast_o      (b_pm_tlast),
+        .pm_tuser_o      (b_pm_tuser),
+        .pm_tvalid_o     (b_pm_tvalid),
+        .pm_tready_i     (pm_tready_i),
+        .boundary_o      (b_boundary),
+        .open_o          (b_open),
+        .txf_valid_o     (b_txf_valid),
+        .txf_len_o       (b_txf_len),
+        .txf_prio_o      (b_txf_prio),
+        .txf_cls_o       (b_txf_cls),
+        .txf_res_time_o  (b_txf_res_time)
+    );
+
+    // data is compared only where its valid is set, since registers without reset may differ
+    always_comb begin
+      prop_twin = (sel_ready == b_sel_ready) && (lookahead_ok == b_lookahead_ok)
+          && (room == b_room) && (queue_busy == b_queue_busy) && (a_pop_valid == b_pop_valid)
+          && (!a_pop_valid || (a_pop_queue == b_pop_queue))
+          && (a_chain_rd_valid == b_chain_rd_valid)
+          && (!a_chain_rd_valid || (a_chain_rd_ptr == b_chain_rd_ptr))
+          && (a_rel_valid == b_rel_valid)
+          && (!a_rel_valid || ((a_rel == b_rel) && (a_rel_members == b_rel_members)))
+          && (ret_valid == b_ret_valid) && (!ret_valid || (ret_frame == b_ret_frame))
+          && (a_out_frames == b_out_frames) && (rd_valid == b_rd_valid)
+          && (!rd_valid || ((a_rd_ptr == b_rd_ptr) && (a_rd_lossless == b_rd_lossless)
+          && (rd_tag == b_rd_tag))) && (overrun == b_gate_overrun)
+          && (m_tvalid == b_m_tvalid) && (pm_tvalid == b_pm_tvalid)
+          && (a_boundary == b_boundary) && (a_open == b_open)
+          && (a_txf_valid == b_txf_valid);
+      for (int p = 0; p < int'(NUM_OUT); p++) begin
+        if (m_tvalid[p]) begin
+          prop_twin &= (a_m_tdata[p] == b_m_tdata[p]) && (m_tkeep[p] == b_m_tkeep[p])
+              && (m_tlast[p] == b_m_tlast[p]) && (a_m_tuser[p] == b_m_tuser[p]);
+        end
+        if (pm_tvalid[p]) begin
+          prop_twin &= (a_pm_tdata[p] == b_pm_tdata[p]) && (pm_tkeep[p] == b_pm_tkeep[p])
+              && (pm_tlast[p] == b_pm_tlast[p]) && (a_pm_tuser[p] == b_pm_tuser[p]);
+        end
+        for (int s = 0; s < int'(NUM_STREAMS); s++) begin
+          if (a_txf_valid[p][s]) begin
+            prop_twin &= (a_txf_len[p][s] == b_txf_len[p][s])
+                && (a_txf_prio[p][s] == b_txf_prio[p][s]) && (a_txf_cls[p][s] == b_txf_cls[p][s])
+                && (a_txf_res_time[p][s] == b_txf_res_time[p][s]);
+          end
+        end
+      end
+    end
+  end else begin : g_no_twin
+    assign prop_twin = 1'b1;
+  end
 
   // buffer reads in flight, returned in order with the port of the oldest
   logic                                rd_accept;
@@ -337,6 +522,7 @@ module formal_gate
   logic [NUM_OUT-1:0][  NUM_PRIOS-1:0]                shadow_ok;
   logic [NUM_OUT-1:0][NUM_STREAMS-1:0]                bytes_ok;
   // cases for the cover run and the simulation test
+  logic [NUM_OUT-1:0]                                 seen_start;
   logic [NUM_OUT-1:0]                                 seen_gated;
   logic [NUM_OUT-1:0]                                 seen_overrun;
   logic [NUM_OUT-1:0]                                 seen_relief;
@@ -591,6 +777,7 @@ module formal_gate
     assign prop_no_stray[p] = (pulses_total <= must_total);
     assign prop_pulsed[p] = (pulses_total >= must_hist_q[OVERRUN_LAG-1]);
 
+    assign seen_start[p] = (start != '0);
     assign seen_gated[p] = view.check && (start != '0);
     assign seen_overrun[p] = (must != '0);
     assign seen_relief[p] = (relieved != '0);
@@ -611,6 +798,7 @@ module formal_gate
       assume (env_init);
       assume (env_heads);
       assume (env_reads);
+      assume (env_twin);
 `ifdef CHECK_CLOSED
       assert (&prop_closed);
       assert (&shadow_ok);
@@ -622,6 +810,9 @@ module formal_gate
 `endif
 `ifdef CHECK_WAIT
       assert (&prop_wait);
+`endif
+`ifdef CHECK_TWIN
+      assert (prop_twin);
 `endif
 `ifdef CHECK_OVERRUN
       assert (&prop_no_stray);
@@ -645,6 +836,10 @@ module formal_gate
   assume property (@(posedge clk_i) disable iff (!rst_ni) env_heads);
   EnvReadsInFlight :
   assume property (@(posedge clk_i) disable iff (!rst_ni) env_reads);
+  EnvTwinClear :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) env_twin);
+  ClearCheckChangesNothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prop_twin);
 
   for (genvar p = 0; p < NUM_OUT; p++) begin : g_check
     StrictWaitRule :

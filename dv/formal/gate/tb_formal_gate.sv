@@ -1,5 +1,7 @@
 module tb_formal_gate #(
-    parameter int unsigned CYCLES = 20000
+    parameter int unsigned CYCLES = 20000,
+    // views with the check clear, compared with a second unit that sees every gate open
+    parameter bit TWIN = 1'b0
 );
   import lub_pkg::*;
 
@@ -39,7 +41,8 @@ module tb_formal_gate #(
   always #1 clk = !clk;
 
   formal_gate #(
-      .NUM_OUT(NUM_OUT)
+      .NUM_OUT(NUM_OUT),
+      .TWIN   (TWIN)
   ) u_harness (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -71,6 +74,7 @@ module tb_formal_gate #(
   int unsigned cycle;
 
   // what the run went through
+  int unsigned starts;
   int unsigned gated_starts;
   int unsigned overruns;
   int unsigned pulses;
@@ -148,7 +152,7 @@ module tb_formal_gate #(
         check_on[p] = $urandom_range(99) < 85;
       end
       margin = int'(MARGIN_BYTES) + int'($urandom_range(0, 20));
-      view[p].check = check_on[p];
+      view[p].check = check_on[p] && !TWIN;
       view[p].active = preempt_active[p];
       for (int g = 0; g < int'(NUM_PRIOS); g++) begin
         if (run_bytes[p][g] == 0) begin
@@ -261,6 +265,7 @@ module tb_formal_gate #(
 
   function automatic void count();
     for (int p = 0; p < int'(NUM_OUT); p++) begin
+      starts += 32'(u_harness.seen_start[p]);
       gated_starts += 32'(u_harness.seen_gated[p]);
       overruns += 32'(u_harness.seen_overrun[p]);
       pulses += 32'(u_harness.overrun[p]);
@@ -280,6 +285,7 @@ module tb_formal_gate #(
 
   initial begin
     cycle = 0;
+    starts = 0;
     gated_starts = 0;
     overruns = 0;
     pulses = 0;
@@ -316,8 +322,11 @@ module tb_formal_gate #(
              overruns, pulses);
     $display("formal_gate: %0d starts while a queue waited at a closed gate", closed_waits);
     $display("formal_gate: %0d express starts below a strict head held by its gate", below_strict);
-    if (gated_starts == 0 || behind_starts == 0 || relief_starts == 0 || overruns == 0
-        || closed_waits == 0 || below_strict == 0) begin
+    if (TWIN) begin
+      $display("formal_gate: %0d frames started with the check clear", starts);
+    end
+    if (TWIN ? (starts == 0) : (gated_starts == 0 || behind_starts == 0 || relief_starts == 0
+        || overruns == 0 || closed_waits == 0 || below_strict == 0)) begin
       $error("the run missed a case it is meant to cover");
     end else begin
       $display("TEST PASSED");
