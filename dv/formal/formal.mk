@@ -5,8 +5,8 @@ FORMAL_ORDER := qm_mcast/qm_mcast_cover qm_mcast/qm_mcast_heads qm_mcast/qm_mcas
   qm_mcast/qm_mcast_last adm/adm_return adm/adm_budgets qm/qm_walker qm/qm_order \
   qm_mcast/qm_mcast_sum qm/qm_holds_lists qm/qm_holds_pcp_lists qm/qm_holds_removal_lists \
   qm/qm_ownership qm/qm_heads qm/qm_holds_removal_order adm/adm_small_lossless qm/qm_holds_held \
-  qm/qm_holds_order qm/qm_holds_pcp_order gate/gate_fits gate/gate_wait gate/gate_overrun \
-  preempt/preempt_streams qm/qm_holds_restore_cover \
+  qm/qm_holds_order qm/qm_holds_pcp_order gate/gate_fits gate/gate_wait gate/gate_clear \
+  gate/gate_overrun preempt/preempt_streams qm/qm_holds_restore_cover \
   qm/qm_holds_removal_cover \
   qm/qm_holds_restore_lists qm/qm_holds_restore_order qm/qm_holds_side alloc/alloc_banks4 \
   qm/qm_holds_cover qm/qm_holds_pcp_cover qm/qm_holds_pcp_held alloc/alloc_banks2 \
