@@ -438,8 +438,10 @@ module lub_gate_regs
 
   // events and overruns, where an event in the cycle of a clear is kept
   logic [NUM_PORTS-1:0][3:0] event_set;
+  logic [3:0] event_any;
 
   always_comb begin
+    event_any = '0;
     for (int p = 0; p < int'(NUM_PORTS); p++) begin
       event_set[p] = '0;
       event_set[p][EVENT_CHANGED] = changed_i[p];
@@ -447,6 +449,7 @@ module lub_gate_regs
           && change_code != GATE_CHG_PENDING;
       event_set[p][EVENT_STEP] = stepped_i[p];
       event_set[p][EVENT_OVERRUN] = overrun_i[p];
+      event_any = event_any | event_set[p];
     end
   end
 
@@ -456,7 +459,7 @@ module lub_gate_regs
       overruns_q <= '0;
       event_o    <= '0;
     end else begin
-      event_o <= '0;
+      event_o <= event_any;
       for (int p = 0; p < int'(NUM_PORTS); p++) begin
         logic [3:0] clear;
         logic clear_count;
@@ -465,7 +468,6 @@ module lub_gate_regs
         clear_count = do_write && !acc_in_list && acc_word == REG_GATE_OVERRUNS
             && acc_port == PORT_W'(p);
         events_q[p] <= (events_q[p] & ~clear) | event_set[p];
-        event_o <= event_o | event_set[p];
         if (clear_count) begin
           overruns_q[p] <= '0;
         end else if (overrun_i[p]) begin
