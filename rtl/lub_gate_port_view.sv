@@ -130,6 +130,7 @@ module lub_gate_port_view
   logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] until_q;
   logic [ADM_W-1:0] margin_q;
   logic [ADM_W-1:0] admit_q;
+  logic longest_kept_q;
 
   // gate states now
   always_comb begin
@@ -353,11 +354,26 @@ module lub_gate_port_view
           view_o.relief_room[g] <= relief ? take_off(
               sample4_q.relief_run[g], ADM_W'(allowance_i)
           ) : '0;
-          view_o.longest[g] <= (running_i && oper_ok_i) ? take_off(
-              oper_summary_i.longest[g], admit_q
-          ) : '1;
+          if (!running_i) begin
+            view_o.longest[g] <= '1;
+          end else if (oper_ok_i) begin
+            view_o.longest[g] <= take_off(oper_summary_i.longest[g], admit_q);
+          end else if (!longest_kept_q || took_i) begin
+            view_o.longest[g] <= '0;
+          end
         end
       end
+    end
+  end
+
+  // While a pass remakes the operating list, longest keeps the reading of the old values, and
+  // reads 0 when no reading of this list is there to keep.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      longest_kept_q <= 1'b0;
+    end else begin
+      longest_kept_q <= enable_i && sample4_q.enable && running_i && !took_i
+          && (oper_ok_i || longest_kept_q);
     end
   end
 
