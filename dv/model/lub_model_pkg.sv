@@ -389,11 +389,19 @@ package lub_model_pkg;
     bit stood;
   endclass
 
+  `include "lub_tod_model.svh"
+  `include "lub_gate_model.svh"
+
   class lub_model;
     bit mcast_en;
     bit shaper_en;
     bit hist_en;
     bit preempt_en;
+    bit gate_en;
+
+    // time of day and the gates of every port
+    lub_tod_model tod;
+    lub_gate_port gate[NumPorts];
 
     // preemption of each port, and the configured stream of each queue since the last core
     // reset: a change is in force from some cycle between the start and the end of its write
@@ -409,7 +417,7 @@ package lub_model_pkg;
     bit [15:0] flow_ethertype;
     bit [7:0] lossless_classes;
     bit [15:0] hist_bin_width;
-    bit [3:0] irq_enable;
+    bit [7:0] irq_enable;
     int flow_offset[NumPorts];
     int default_prio[NumPorts];
     int wire_overhead[NumPorts];
@@ -454,11 +462,16 @@ package lub_model_pkg;
     lub_model_frame frames[int];
     int next_arrival[NumPorts];
 
-    function new(bit mcast_en = 1, bit shaper_en = 1, bit hist_en = 1, bit preempt_en = 1);
+    function new(bit mcast_en = 1, bit shaper_en = 1, bit hist_en = 1, bit preempt_en = 1,
+                 bit gate_en = 1, lub_tod_model tod = null);
       this.mcast_en = mcast_en;
       this.shaper_en = shaper_en;
       this.hist_en = hist_en;
       this.preempt_en = preempt_en;
+      this.gate_en = gate_en;
+      this.tod = tod;
+      if (tod == null) this.tod = new();
+      foreach (gate[p]) gate[p] = new(p, gate_en, this.tod);
       admission_slack = 16;
       reset_era = 0;
       uncertain_frames = 0;
@@ -565,7 +578,7 @@ package lub_model_pkg;
         end
         return;
       end
-      if (addr == RegIrqEnable) irq_enable = data[3:0];
+      if (addr == RegIrqEnable) irq_enable = gate_en ? data[7:0] : {4'd0, data[3:0]};
       else if (addr == RegFlowEthertype) flow_ethertype = data[15:0];
       else if (addr == RegLosslessClasses) lossless_classes = data[7:0];
       else if (addr == RegHistBinWidth) hist_bin_width = data[15:0];
@@ -643,8 +656,8 @@ package lub_model_pkg;
       end
       if (addr == RegId) value = 32'h4C55_4254;
       else if (addr == RegVersion) value = 32'h0001_0001;
-      else if (addr == RegBuild) value = {28'd0, preempt_en, hist_en, shaper_en, mcast_en};
-      else if (addr == RegIrqEnable) value = {28'd0, irq_enable};
+      else if (addr == RegBuild) value = {27'd0, gate_en, preempt_en, hist_en, shaper_en, mcast_en};
+      else if (addr == RegIrqEnable) value = {24'd0, irq_enable};
       else if (addr == RegFlowEthertype) value = {16'd0, flow_ethertype};
       else if (addr == RegLosslessClasses) value = {24'd0, lossless_classes};
       else if (addr == RegHistBinWidth) value = hist_en ? {16'd0, hist_bin_width} : 32'd0;
