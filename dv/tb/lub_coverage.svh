@@ -31,6 +31,16 @@ class lub_coverage;
   int fragments;
   bit early_last;
 
+  // gates
+  int gate_operation;
+  int gate_code;
+  int gate_when;
+  int gate_step;
+  bit gate_hold;
+  int gate_hold_stream;
+  bit gate_cut;
+  bit gate_last_hold;
+
   covergroup frame_cg;
     size_cp: coverpoint size {
       bins runt = {[1 : 63]};
@@ -107,6 +117,52 @@ class lub_coverage;
     drop_cp: coverpoint drop {bins reason[] = {[DROP_BAD : DROP_ADMISSION]};}
   endgroup
 
+  // gate lists, changes, steps, overruns and hold
+  covergroup gate_cg;
+    port_cp: coverpoint du;
+    operation_cp: coverpoint gate_operation {
+      bins set = {0};
+      bins hold = {1};
+      bins release_op = {2};
+      bins set_code3 = {3};
+      bins none = {-1};
+    }
+    code_cp: coverpoint gate_code {
+      bins pending = {1};
+      bins done = {2};
+      bins refused_pending = {3};
+      bins refused_length = {4};
+      bins refused_interval = {5};
+      bins refused_cycle = {6};
+      bins refused_disabled = {7};
+      bins none = {-1};
+    }
+    when_cp: coverpoint gate_when {
+      bins future_base = {0};
+      bins past_base = {1};
+      bins none = {-1};
+    }
+    step_cp: coverpoint gate_step {
+      bins backward = {0};
+      bins forward = {1};
+      bins backward_pending = {2};
+      bins forward_pending = {3};
+      bins none = {-1};
+    }
+    hold_cp: coverpoint gate_hold_stream {
+      bins rise_idle = {0};
+      bins rise_express = {1};
+      bins rise_preemptable = {2};
+      bins rise_both = {3};
+      bins overrun = {4};
+      bins none = {-1};
+    }
+    cut_cp: coverpoint gate_cut iff (gate_code == -2);
+    last_hold_cp: coverpoint gate_last_hold iff (gate_code == -2);
+    cut_hold_x: cross cut_cp, last_hold_cp;
+    code_port_x: cross code_cp, port_cp;
+  endgroup
+
   covergroup event_cg;
     event_cp: coverpoint event_kind {bins kind[] = {[EVENT_PAUSE_MID_FRAME : EVENT_BACKPRESSURE]};}
   endgroup
@@ -119,6 +175,61 @@ class lub_coverage;
     fragment_cg = new();
     drop_cg   = new();
     event_cg  = new();
+    gate_cg   = new();
+  endfunction
+
+  function void clear_gate();
+    gate_operation = -1;
+    gate_code = -1;
+    gate_when = -1;
+    gate_step = -1;
+    gate_hold_stream = -1;
+  endfunction
+
+  // a list written for a change: its operations, and whether an entry is cut or the last entry
+  // that runs sets hold
+  function void sample_gate_list(int port, int ops[$], bit cut, bit last_hold);
+    du = port >= 8;
+    foreach (ops[i]) begin
+      clear_gate();
+      gate_operation = ops[i];
+      gate_cg.sample();
+    end
+    clear_gate();
+    gate_code = -2;
+    gate_cut = cut;
+    gate_last_hold = last_hold;
+    gate_cg.sample();
+  endfunction
+
+  function void sample_gate_change(int port, int code, int when);
+    du = port >= 8;
+    clear_gate();
+    gate_code = code;
+    gate_when = when;
+    gate_cg.sample();
+  endfunction
+
+  function void sample_gate_step(int port, bit forward, bit pending);
+    du = port >= 8;
+    clear_gate();
+    gate_step = 2 * pending + forward;
+    gate_cg.sample();
+  endfunction
+
+  // the streams busy on the port when hold rose
+  function void sample_gate_hold_streams(int port, bit express_busy, bit preempt_busy);
+    du = port >= 8;
+    clear_gate();
+    gate_hold_stream = 2 * preempt_busy + express_busy;
+    gate_cg.sample();
+  endfunction
+
+  function void sample_gate_overrun(int port);
+    du = port >= 8;
+    clear_gate();
+    gate_hold_stream = 4;
+    gate_cg.sample();
   endfunction
 
   function void sample_frame(lub_frame frame);
@@ -174,9 +285,9 @@ class lub_coverage;
   endfunction
 
   function void report();
-    $display("coverage frame %0.1f%% egress %0.1f%% stream %0.1f%% fragment %0.1f%% recfg %0.1f%% drop %0.1f%% event %0.1f%%",
+    $display("coverage frame %0.1f%% egress %0.1f%% stream %0.1f%% fragment %0.1f%% recfg %0.1f%% drop %0.1f%% event %0.1f%% gate %0.1f%%",
              frame_cg.get_coverage(), egress_cg.get_coverage(), stream_cg.get_coverage(),
              fragment_cg.get_coverage(), recfg_cg.get_coverage(), drop_cg.get_coverage(),
-             event_cg.get_coverage());
+             event_cg.get_coverage(), gate_cg.get_coverage());
   endfunction
 endclass

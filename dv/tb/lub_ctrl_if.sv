@@ -5,11 +5,13 @@ interface lub_ctrl_if (
 );
   logic rst_n;
   logic init_done;
+  logic [63:0] tod;
 
   // a falling edge at the start resets the asynchronous flops before the first clock
   initial begin
     rst_n = 1'b1;
     init_done = 1'b0;
+    tod = '0;
     #0.5 rst_n = 1'b0;
   end
 

@@ -7,6 +7,7 @@ class lub_env;
   virtual lub_ctrl_if ctrl_vif;
 
   lub_model model;
+  lub_tod_model tod;
   lub_coverage coverage;
   lub_scoreboard scoreboard;
   lub_ingress_driver driver[NumPorts];
@@ -18,6 +19,7 @@ class lub_env;
   bit shaper_en;
   bit hist_en;
   bit preempt_en;
+  bit gate_en;
   string test_name;
   int mix;
 
@@ -38,18 +40,26 @@ class lub_env;
   int last_cross_time[NumPorts];
   int last_expected;
 
-  function new(bit mcast_en, bit shaper_en, bit hist_en, bit preempt_en = 1'b1);
+  // GATE_OVERRUNS is read at the end once a test has used the gates
+  bit gates_used;
+
+  function new(bit mcast_en, bit shaper_en, bit hist_en, bit preempt_en = 1'b1,
+               bit gate_en = 1'b1);
     this.mcast_en = mcast_en;
     this.shaper_en = shaper_en;
     this.hist_en = hist_en;
     this.preempt_en = preempt_en;
+    this.gate_en = gate_en;
     max_cycles = 400000;
     stall_limit = 20000;
   endfunction
 
   function void build();
     lub_stream_sink spare;
-    model = new(mcast_en, shaper_en, hist_en, preempt_en);
+    longint tod_start;
+    if (!$value$plusargs("TOD_START=%d", tod_start)) tod_start = 64'd1_700_000_000_000_000_000;
+    tod = new(tod_start);
+    model = new(mcast_en, shaper_en, hist_en, preempt_en, gate_en, tod);
     coverage = new();
     scoreboard = new(model, coverage);
     pause = new(scoreboard);
@@ -79,7 +89,33 @@ class lub_env;
     fork
       watchdog();
       watch_xoff();
+      drive_tod();
     join_none
+  endtask
+
+  // tod of the model clock, sampled by the design at every core cycle
+  task drive_tod();
+    forever begin
+      @(posedge ctrl_vif.clk);
+      ctrl_vif.tod <= tod.at(cycle_count);
+    end
+  endtask
+
+  // a time step of tod, and a rate of the model clock in parts per billion; both start two
+  // cycles on and the gate model sees the step in that cycle
+  task tod_step(longint delta_ns);
+    longint at;
+    at = cycle_count + 2;
+    tod.step(at, delta_ns);
+    foreach (model.gate[p]) begin
+      coverage.sample_gate_step(p, delta_ns > 0, model.gate[p].pending);
+      model.gate[p].step(at);
+    end
+    while (cycle_count <= at) @(posedge ctrl_vif.clk);
+  endtask
+
+  task tod_rate(int ppb);
+    tod.set_rate(cycle_count + 2, ppb);
   endtask
 
   function longint progress();
@@ -191,12 +227,103 @@ class lub_env;
   // register calls checked against the model
   task write(bit [15:0] addr, bit [31:0] data);
     longint start;
+    if (addr >= RegGateBase && addr < RegGateBase + 16'(NumPorts * 'h200)) begin
+      gate_write((addr - RegGateBase) / 'h200, 9'(addr - RegGateBase), data);
+      return;
+    end
     start = cycle_count;
     scoreboard.write_started();
     apb.reg_write(addr, data);
     model.write_reg(addr, data);
     model.log_streams(start, cycle_count);
+    gate_settings(addr, start);
     scoreboard.write_ended();
+  endtask
+
+  // the settings of the gates that live in other registers
+  function void gate_settings(bit [15:0] addr, longint start);
+    int port;
+    if (addr >= RegPreemptBase && addr < RegPreemptBase + 16'(NumPorts * 'h20) &&
+        addr[4:0] == PreemptCfg) begin
+      port = (addr - RegPreemptBase) / 'h20;
+      model.gate[port].set_active(model.preempt_active[port], start, cycle_count);
+    end
+    if (addr >= RegPortBase && addr < RegPortBase + 16'(NumPorts * 'h40) && addr[5:0] == PortCfg) begin
+      port = (addr - RegPortBase) / 'h40;
+      model.gate[port].set_overhead(model.wire_overhead[port], start, cycle_count);
+    end
+  endfunction
+
+  // gate registers: PSLVERR against the model, and a change waits until its time is known
+  task gate_write(int port, bit [8:0] offset, bit [31:0] data);
+    longint start;
+    bit error;
+    gates_used = 1'b1;
+    start = cycle_count;
+    apb.reg_write(gate_reg(port, offset), data, 4'hF, 1'b1);
+    error = model.gate[port].write(offset, data, start, cycle_count);
+    if (apb.last_error != error) begin
+      fail($sformatf("gate register %h of port %0d written %h: PSLVERR %0d, expected %0d", offset,
+                     port, data, apb.last_error, error));
+    end
+  endtask
+
+  task gate_read(int port, bit [8:0] offset, output bit [31:0] data);
+    longint start;
+    bit [31:0] expected;
+    bit [31:0] mask;
+    start = cycle_count;
+    apb.reg_read(gate_reg(port, offset), data, 1'b1);
+    void'(model.gate[port].predict(offset, start, cycle_count, expected, mask));
+    if (apb.last_error != !model.gate[port].mapped(offset) && gate_en) begin
+      fail($sformatf("gate register %h of port %0d read: PSLVERR %0d", offset, port, apb.last_error));
+    end
+    if ((data & mask) != (expected & mask)) begin
+      fail($sformatf("gate register %h of port %0d reads %h, expected %h (bits %h)", offset, port,
+                     data, expected, mask));
+    end
+  endtask
+
+  // CONFIG_CHANGE, then CHANGE_STATUS until the change time is known; returns the code
+  task gate_change(int port, output int code, input int expected = -1);
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    int polls;
+    lub_gate_list list;
+    int ops[$];
+    list = model.gate[port].admin;
+    for (int i = 0; i < list.length && i < GateEntries; i++) ops.push_back(list.op[i]);
+    if (list.length > 0 && list.length <= GateEntries) begin
+      coverage.sample_gate_list(port, ops, list.start_of(list.length - 1) >= list.cycle_time,
+                                list.op_of(list.last_entry()) == GateOpHold);
+    end
+    gate_write(port, GateConfigChange, 1);
+    code = model.gate[port].code;
+    if (expected >= 0 && code != expected) begin
+      fail($sformatf("port %0d change: the model gives code %0d, the test expects %0d", port, code,
+                     expected));
+    end
+    if (!gate_en) return;
+    polls = 0;
+    do begin
+      gate_read(port, GateChangeStatus, status);
+      polls++;
+    end while (status[4] && !status[5] && polls < 200);
+    if (status[3:0] != 4'(code) && !(code == GATE_CODE_PENDING && status[3:0] == GATE_CODE_DONE)) begin
+      fail($sformatf("port %0d CHANGE_STATUS code %0d, expected %0d", port, status[3:0], code));
+    end
+    if (code == GATE_CODE_PENDING) begin
+      if (!status[5] && status[4]) fail($sformatf("port %0d TIME_KNOWN never set", port));
+      apb.reg_read(gate_reg(port, GateChangeTimeLo), low);
+      apb.reg_read(gate_reg(port, GateChangeTimeHi), high);
+      begin
+        string wrong;
+        wrong = model.gate[port].learn_change_time({high, low});
+        if (wrong != "") fail($sformatf("port %0d %s", port, wrong));
+      end
+      coverage.sample_gate_change(port, code, model.gate[port].change_time != list.base);
+    end else coverage.sample_gate_change(port, code, -1);
   endtask
 
   // a write of some bytes: the model keeps the others
@@ -213,6 +340,7 @@ class lub_env;
     apb.reg_write(addr, data, strobes);
     model.write_reg(addr, merged);
     model.log_streams(start, cycle_count);
+    gate_settings(addr, start);
     scoreboard.write_ended();
   endtask
 
@@ -748,7 +876,23 @@ class lub_env;
     end
   endtask
 
+  // GATE_OVERRUNS of every port, then the gate checks of the run
+  task gate_finish();
+    longint seen[NumPorts];
+    bit [31:0] value;
+    foreach (seen[p]) seen[p] = 0;
+    if (gates_used) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        apb.reg_read(gate_reg(p, GateOverruns), value);
+        seen[p] = value;
+      end
+    end
+    foreach (model.gate[p]) model.gate[p].settle(cycle_count);
+    scoreboard.gates.final_check(seen, gates_used && gate_en);
+  endtask
+
   task finish();
+    gate_finish();
     coverage.report();
     $display("METRIC uncertain_frames=%0d", model.uncertain_frames);
     begin

@@ -135,6 +135,7 @@ class lub_mac_merge;
   longint beats_seen;
   longint express_hold;
   longint preemptions;
+  longint hold_ends;
   longint early_lasts;
   longint wire_bytes;
 
@@ -212,7 +213,10 @@ class lub_mac_merge;
     bit preempt_ready;
     bit pace;
     bit backpressure;
+    bit hold;
     int bytes;
+    hold = vif.hold === 1'b1;
+    scoreboard.gates.hold_seen(port, hold);
     express_valid = vif.m_tvalid;
     preempt_valid = vif.pm_tvalid;
     express_taken = express_valid && vif.m_tready;
@@ -243,6 +247,8 @@ class lub_mac_merge;
       preempt_in_fragment_a :
       assert (sending == WIRE_PREEMPT && preempt_open)
       else fail($sformatf("MAC of port %0d took a preemptable beat outside a fragment", port));
+      scoreboard.gates.preempt_taken(port);
+      scoreboard.gates.fragments[port] = fragments;
       bytes = preempt.take(vif.pm_tdata, vif.pm_tkeep, vif.pm_tlast, vif.pm_tuser, backpressure);
       beats_seen++;
       backlog += bytes * 128;
@@ -265,7 +271,7 @@ class lub_mac_merge;
     // as under an express load that never pauses.
     if (sending == WIRE_IDLE && !(express_taken && vif.m_tlast)) begin
       if (express_valid && !express_taken) start_wire(WIRE_EXPRESS);
-      else if (resume_hold) sending = WIRE_IDLE;
+      else if (resume_hold || hold) sending = WIRE_IDLE;
       else if (preempt_open) begin
         sending = WIRE_PREEMPT;
         fragment_bytes = 0;
@@ -290,6 +296,17 @@ class lub_mac_merge;
       start_wire(WIRE_EXPRESS);
     end
     if (sending == WIRE_PREEMPT && express_valid && mode == MAC_EARLY_LAST) early = 1'b1;
+
+    // under hold the fragment ends as soon as it is long enough, and the wire takes express
+    // frames only
+    if (sending == WIRE_PREEMPT && hold && fragment_bytes >= min_fragment() && preempt_open &&
+        !preempt.idle()) begin
+      hold_ends++;
+      fragments++;
+      backlog += 24 * 128;
+      wire_bytes += 24;
+      sending = WIRE_IDLE;
+    end
 
     case (sending)
       WIRE_EXPRESS: begin
@@ -317,7 +334,8 @@ class lub_mac_merge;
   function void report();
     if (preempt.frames_seen == 0 && preemptions == 0 && express_hold == 0) return;
     $display(
-        "MAC port %0d: express %0d frames, preemptable %0d frames, %0d preemptions, %0d early last beats, express held %0d cycles",
-        port, express.frames_seen, preempt.frames_seen, preemptions, early_lasts, express_hold);
+        "MAC port %0d: express %0d frames, preemptable %0d frames, %0d preemptions, %0d fragments ended by hold, %0d early last beats, express held %0d cycles",
+        port, express.frames_seen, preempt.frames_seen, preemptions, hold_ends, early_lasts,
+        express_hold);
   endfunction
 endclass

@@ -34,6 +34,9 @@ interface lub_port_if (
   logic [           7:0] pause;
   logic [           7:0] xoff;
 
+  // hold request to the MAC merge sublayer
+  logic                  hold;
+
   initial begin
     s_tdata  = '0;
     s_tkeep  = '0;

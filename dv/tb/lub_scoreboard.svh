@@ -40,6 +40,7 @@ class lub_scoreboard;
 
   lub_model model;
   lub_coverage coverage;
+  lub_gate_checker gates;
 
   lub_frame sent[int];
   lub_frame active[int];
@@ -136,6 +137,8 @@ class lub_scoreboard;
   function new(lub_model model, lub_coverage coverage);
     this.model = model;
     this.coverage = coverage;
+    gates = new(model, coverage);
+    gates.scoreboard = this;
     bound_check = 1'b1;
     bound_worst_margin = 1 << 30;
     stream_slack = 16;
@@ -353,6 +356,7 @@ class lub_scoreboard;
     recent_ends.delete();
     foreach (histogram[c, b]) histogram[c][b] = 0;
     model.core_reset();
+    foreach (model.gate[p]) model.gate[p].core_reset(cycle_count);
     count_era = model.reset_era;
   endfunction
 
@@ -762,6 +766,7 @@ class lub_scoreboard;
     record.present_cycle = present_cycle;
     record.end_cycle = end_cycle;
     record.in_cycle = frame.last_cycle;
+    gates.frame(port, queue, id, stream, data.size(), frame.last_cycle, present_cycle, end_cycle);
 
     // residence bound of a lossless frame, only where each epoch the frame may have taken gives
     // one, since a frame in the commit window may have waited in a hold of the new epoch
@@ -938,6 +943,10 @@ class lub_scoreboard;
       bound_unknown++;
       return;
     end
+
+    // the schedule time of its gate counts as MAC time
+    mac += gates.schedule_cycles(record.port, record.queue, record.length, record.in_cycle,
+                                 record.present_cycle);
     bound = model.residence_bound(record.port, ahead, lower, mac);
     record.bound = bound;
     residence = record.present_cycle - record.in_cycle;

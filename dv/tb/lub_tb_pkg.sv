@@ -16,9 +16,11 @@ package lub_tb_pkg;
   endfunction
 
   typedef class lub_env;
+  typedef class lub_scoreboard;
 
   `include "lub_frame.svh"
   `include "lub_coverage.svh"
+  `include "lub_gate_checker.svh"
   `include "lub_scoreboard.svh"
   `include "lub_ingress_driver.svh"
   `include "lub_mac_merge.svh"

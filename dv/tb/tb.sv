@@ -4,7 +4,8 @@ module tb #(
     parameter bit MCAST_EN  = 1'b1,
     parameter bit SHAPER_EN = 1'b1,
     parameter bit HIST_EN   = 1'b1,
-    parameter bit PREEMPT_EN = 1'b1
+    parameter bit PREEMPT_EN = 1'b1,
+    parameter bit GATE_EN = 1'b1
 );
   import lub_model_pkg::*;
   import lub_tb_pkg::*;
@@ -73,6 +74,8 @@ module tb #(
   logic [1:0] du_pm_tready;
   logic [1:0][7:0] du_pause;
   logic [1:0][7:0] du_xoff;
+  logic [NumRu-1:0] ru_hold;
+  logic [1:0] du_hold;
 
   for (genvar p = 0; p < NumRu; p++) begin : g_ru
     assign ru_s_tdata[p] = port[p].s_tdata[8*RuBytes-1:0];
@@ -95,6 +98,7 @@ module tb #(
     assign ru_pm_tready[p] = port[p].pm_tready;
     assign ru_pause[p] = port[p].pause;
     assign port[p].xoff = ru_xoff[p];
+    assign port[p].hold = ru_hold[p];
   end
 
   for (genvar d = 0; d < 2; d++) begin : g_du
@@ -118,6 +122,7 @@ module tb #(
     assign du_pm_tready[d] = port[NumRu+d].pm_tready;
     assign du_pause[d] = port[NumRu+d].pause;
     assign port[NumRu+d].xoff = du_xoff[d];
+    assign port[NumRu+d].hold = du_hold[d];
   end
 
   // the netlist has no parameters, and its build is the default one
@@ -128,11 +133,13 @@ module tb #(
       .MCAST_EN (MCAST_EN),
       .SHAPER_EN(SHAPER_EN),
       .HIST_EN  (HIST_EN),
-      .PREEMPT_EN(PREEMPT_EN)
+      .PREEMPT_EN(PREEMPT_EN),
+      .GATE_EN  (GATE_EN)
   ) dut (
 `endif
       .clk_i        (clk),
       .rst_ni       (ctrl.rst_n),
+      .tod_i        (ctrl.tod),
       .ru_s_tdata_i (ru_s_tdata),
       .ru_s_tkeep_i (ru_s_tkeep),
       .ru_s_tlast_i (ru_s_tlast),
@@ -173,6 +180,8 @@ module tb #(
       .du_pm_tready_i(du_pm_tready),
       .du_pause_i   (du_pause),
       .du_xoff_o    (du_xoff),
+      .ru_hold_o    (ru_hold),
+      .du_hold_o    (du_hold),
       .pclk_i       (pclk),
       .presetn_i    (apb.presetn),
       .psel_i       (apb.psel),
@@ -227,6 +236,14 @@ module tb #(
     egress_known_a :
     assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].m_tvalid))
     else fail($sformatf("port %0d egress tvalid unknown", p));
+
+    hold_known_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].hold))
+    else fail($sformatf("port %0d hold unknown", p));
+
+    hold_low_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) !(GATE_EN && PREEMPT_EN) |-> !port[p].hold)
+    else fail($sformatf("port %0d hold high in a build without gates or preemption", p));
 
     xoff_known_a :
     assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].xoff))
@@ -313,7 +330,7 @@ module tb #(
 
   initial begin
     if (!$value$plusargs("TEST=%s", name)) name = "smoke_ul";
-    env = new(MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN);
+    env = new(MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN, GATE_EN);
     env.test_name = name;
     env.ctrl_vif = ctrl;
     env.apb_vif = apb;
@@ -330,8 +347,8 @@ module tb #(
     env.build();
     test = make_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
-    $display("running %s, multicast %0d shaper %0d histogram %0d preemption %0d", name, MCAST_EN,
-             SHAPER_EN, HIST_EN, PREEMPT_EN);
+    $display("running %s, multicast %0d shaper %0d histogram %0d preemption %0d gates %0d", name,
+             MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN, GATE_EN);
     if (env.mix > 0) $display("frame mix %0d", env.mix);
     test.run();
   end
