@@ -105,11 +105,15 @@ class lub_env;
   // cycles on and the gate model sees the step in that cycle
   task tod_step(longint delta_ns);
     longint at;
+    longint advance;
     at = cycle_count + 2;
     tod.step(at, delta_ns);
-    foreach (model.gate[p]) begin
-      coverage.sample_gate_step(p, delta_ns > 0, model.gate[p].pending);
-      model.gate[p].step(at);
+    advance = tod.at(at) - tod.at(at - 1);
+    if (advance < 0 || advance > GateStepNs) begin
+      foreach (model.gate[p]) begin
+        if (model.gate[p].enable) coverage.sample_gate_step(p, delta_ns > 0, model.gate[p].pending);
+        model.gate[p].step(at);
+      end
     end
     while (cycle_count <= at) @(posedge ctrl_vif.clk);
   endtask
@@ -281,6 +285,33 @@ class lub_env;
     if ((data & mask) != (expected & mask)) begin
       fail($sformatf("gate register %h of port %0d reads %h, expected %h (bits %h)", offset, port,
                      data, expected, mask));
+    end
+  endtask
+
+  task gate_enable(int port, bit [7:0] admin_gates = 8'hFF, bit enable = 1'b1);
+    gate_write(port, GateCtrl, {16'd0, admin_gates, 7'd0, enable});
+  endtask
+
+  // the administrative list of a port
+  task gate_list(int port, longint base, longint cycle_time, bit [7:0] gates[$], int ops[$],
+                 longint intervals[$], int length = -1);
+    gate_write(port, GateAdminBaseLo, base[31:0]);
+    gate_write(port, GateAdminBaseHi, base[63:32]);
+    gate_write(port, GateAdminCycle, cycle_time);
+    gate_write(port, GateAdminLength, length >= 0 ? length : gates.size());
+    foreach (gates[i]) begin
+      gate_write(port, GateEntryBase + 9'(8 * i), {22'd0, 2'(ops[i]), gates[i]});
+      gate_write(port, GateEntryBase + 9'(8 * i + 4), intervals[i]);
+    end
+  endtask
+
+  // every readable gate register of a port against the model
+  task gate_read_all(int port);
+    bit [31:0] data;
+    for (int offset = 0; offset <= GateEvents; offset += 4) gate_read(port, 9'(offset), data);
+    for (int i = 0; i < 4; i++) begin
+      gate_read(port, GateEntryBase + 9'(8 * i), data);
+      gate_read(port, GateEntryBase + 9'(8 * i + 4), data);
     end
   endtask
 

@@ -1119,6 +1119,7 @@ endclass
 `include "lub_tests_vcases.svh"
 `include "lub_tests_drr.svh"
 `include "lub_tests_preempt.svh"
+`include "lub_tests_gates.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1346,6 +1347,6 @@ function automatic lub_test make_test(string name, lub_env env);
         "pre_throughput", "pre_drr_shares", "pre_reset_core", "pre_reset_reg", "pre_drain",
         "pre_registers":
     return make_preempt_test(name, env);
-    default: return null;
+    default: return make_gate_test(name, env);
   endcase
 endfunction
