@@ -705,7 +705,7 @@
         GateAdminLength: value = admin.length;
         GateConfigChange: value = '0;
         GateChangeStatus: begin
-          value = {26'd0, time_known, pending, 4'(code)};
+          value = {26'd0, time_known && (pending || step_pending), pending, 4'(code)};
           if (pending && !time_known) mask = 32'h1F;
         end
         GateOperState: begin

@@ -343,10 +343,33 @@ class lub_gate_checker;
     return low;
   endfunction
 
+  // the recorded hold over [from, to], outside the cycles whose expected state is not known
   function void trace_check(int port, longint from, longint to, bit value);
+    lub_gate_port gate;
+    longint c;
+    gate = port_model(port);
+    c = from;
+    while (c <= to) begin
+      bit in_blur;
+      longint stop;
+      in_blur = 1'b0;
+      stop = to;
+      foreach (gate.blur_from[i]) begin
+        if (gate.blur_from[i] <= c && gate.blur_to[i] >= c) begin
+          in_blur = 1'b1;
+          c = gate.blur_to[i] + 1;
+          break;
+        end
+        if (gate.blur_from[i] > c && gate.blur_from[i] - 1 < stop) stop = gate.blur_from[i] - 1;
+      end
+      if (in_blur) continue;
+      trace_range(port, c, stop, value);
+      c = stop + 1;
+    end
+  endfunction
+
+  function void trace_range(int port, longint from, longint to, bit value);
     int i;
-    if (from > to) return;
-    if (port_model(port).blurred(from, to) || model.tod.step_within(from, to)) return;
     hold_cycles_checked += to - from + 1;
     i = edge_index(port, from);
     while (i < edge_cycle[port].size() && edge_cycle[port][i] <= to) begin
