@@ -268,6 +268,7 @@
     longint blur_to[$];
     longint last_change_cycle;
     longint search_from;
+    longint known_after;
     longint overrun_clear_cycle;
     int changes_done;
     int refusals;
@@ -353,6 +354,14 @@
       begin_segment(segment, cycle);
     endfunction
 
+    function string describe(longint cycle);
+      lub_gate_segment segment;
+      segment = segment_at(cycle);
+      return $sformatf("%s segment from cycle %0d to %0d, gates %h, list start %0d cycle %0d",
+                       segment.kind.name(), segment.from, segment.to, segment.gates, segment.start,
+                       segment.list != null ? segment.list.cycle_time : 0);
+    endfunction
+
     function lub_gate_segment segment_at(longint cycle);
       for (int i = segments.size() - 1; i >= 0; i--) if (segments[i].from <= cycle) return segments[i];
       return segments[0];
@@ -379,7 +388,7 @@
       stamp(segment);
       begin_segment(segment, at);
       if (pending) begin
-        if (running) admin = oper;
+        if (running) admin = oper.copy();
         else admin = new();
         code = GATE_CODE_DONE;
         changes_done++;
@@ -507,6 +516,7 @@
       change_high = next.change_time(tod.at(to) + lead());
       time_known = change_low == change_high;
       change_time = change_low;
+      known_after = tod.at(to) + GateWorkNs + 64;
     endfunction
 
     // CHANGE_TIME as read: it must be the change time of some cycle of the write
@@ -557,6 +567,7 @@
       end
       change_time = next.change_time(tod.at(cycle) + lead());
       time_known = 1'b1;
+      known_after = tod.at(cycle) + GateWorkNs + 64;
       search_from = cycle;
       if (segments[$].kind == GSEG_LIST) begin
         segment = new();
@@ -706,7 +717,8 @@
         GateConfigChange: value = '0;
         GateChangeStatus: begin
           value = {26'd0, time_known && (pending || step_pending), pending, 4'(code)};
-          if (pending && !time_known) mask = 32'h1F;
+          if ((pending || step_pending) && (!time_known || tod.at(from) < known_after))
+            mask = 32'h1F;
         end
         GateOperState: begin
           value = {21'd0, step_pending, 1'b0, running, 8'd0};
@@ -718,11 +730,11 @@
         GateOperLength: value = oper.length;
         GateChangeTimeLo: begin
           value = change_time[31:0];
-          if (!time_known && (pending || step_pending)) mask = '0;
+          if ((!time_known || tod.at(from) < known_after) && (pending || step_pending)) mask = '0;
         end
         GateChangeTimeHi: begin
           value = change_time[63:32];
-          if (!time_known && (pending || step_pending)) mask = '0;
+          if ((!time_known || tod.at(from) < known_after) && (pending || step_pending)) mask = '0;
         end
         GateHoldAdvance: value = hold_advance;
         GateHoldBytes: value = hold_bytes;

@@ -115,6 +115,7 @@ class lub_env;
         model.gate[p].step(at);
       end
     end
+    $display("%0d: tod stepped by %0d ns to %0d", at, delta_ns, tod.at(at));
     while (cycle_count <= at) @(posedge ctrl_vif.clk);
   endtask
 
@@ -354,7 +355,13 @@ class lub_env;
         if (wrong != "") fail($sformatf("port %0d %s", port, wrong));
       end
       coverage.sample_gate_change(port, code, model.gate[port].change_time != list.base);
-    end else coverage.sample_gate_change(port, code, -1);
+      $display("%0d: port %0d change accepted at tod %0d for tod %0d (base %0d, cycle %0d)",
+               cycle_count, port, tod.at(cycle_count), model.gate[port].change_time, list.base,
+               list.cycle_time);
+    end else begin
+      coverage.sample_gate_change(port, code, -1);
+      $display("%0d: port %0d change refused with code %0d", cycle_count, port, code);
+    end
   endtask
 
   // a write of some bytes: the model keeps the others

@@ -7,6 +7,7 @@ class lub_gate_frame;
   longint in_cycle;
   longint present_cycle;
   longint end_cycle;
+  longint first_taken;
   bit preempted;
 endclass
 
@@ -26,12 +27,14 @@ class lub_gate_checker;
   longint edge_cycle[NumPorts][$];
   bit edge_value[NumPorts][$];
   int fragments[NumPorts];
+  longint first_taken[NumPorts];
   lub_gate_frame frames[$];
 
   // results
   int windows_checked;
   int windows_skipped;
   int preempted_skipped;
+  int delayed_skipped;
   int overruns_sure[NumPorts];
   int overruns_maybe[NumPorts];
   int hold_cycles_checked;
@@ -67,9 +70,10 @@ class lub_gate_checker;
   endfunction
 
   // no preemptable data once HOLD_ADVANCE has passed after hold rose
-  function void preempt_taken(int port);
+  function void preempt_taken(int port, bit first);
     lub_gate_segment segment;
     longint since;
+    if (first) first_taken[port] = cycle_count;
     if (!hold_now[port]) return;
     segment = port_model(port).segment_at(cycle_count);
     since = model.tod.at(cycle_count) - model.tod.at(hold_rise[port]);
@@ -98,6 +102,7 @@ class lub_gate_checker;
     record.present_cycle = present_cycle;
     record.end_cycle = end_cycle;
     record.preempted = stream == STREAM_PREEMPT && fragments[port] > 1;
+    record.first_taken = stream == STREAM_PREEMPT ? first_taken[port] : present_cycle;
     frames.push_back(record);
   endfunction
 
@@ -208,9 +213,10 @@ class lub_gate_checker;
       gate.state_at(record.present_cycle, g, check, open, stays, hard);
       if (!open) begin
         fail($sformatf(
-             "port %0d started frame %0d (%0d bytes, priority %0d, %s) at tod %0d with its gate closed",
+             "port %0d started frame %0d (%0d bytes, priority %0d, %s) at tod %0d (cycle %0d) with its gate closed, %s",
              record.port, record.id, record.length, g, record.stream.name(),
-             model.tod.at(record.present_cycle)));
+             model.tod.at(record.present_cycle), record.present_cycle,
+             gate.describe(record.present_cycle)));
         return;
       end
     end
@@ -220,10 +226,21 @@ class lub_gate_checker;
       return;
     end
 
+    // A preemptable frame that hold kept off the wire goes out at the release, so its window
+    // starts at its first beat taken. One that waited for express frames on the wire is not
+    // checked, since the MAC sends express frames first.
+    c = record.present_cycle;
+    if (record.stream == STREAM_PREEMPT && record.first_taken > record.present_cycle + 4) begin
+      if (hold_within(record.port, record.present_cycle, record.first_taken)) c = record.first_taken;
+      else begin
+        delayed_skipped++;
+        return;
+      end
+    end
+
     // open from the first beat presented to the last beat taken, the last cycle being the
     // sampling slack of tod
     windows_checked++;
-    c = record.present_cycle;
     while (c < record.end_cycle) begin
       bit check;
       bit open;
@@ -232,10 +249,10 @@ class lub_gate_checker;
       gate.state_at(c, g, check, open, stays, hard);
       if (!open) begin
         fail($sformatf(
-             "port %0d frame %0d (%0d bytes, priority %0d, %s) from tod %0d to %0d: gate closed at tod %0d",
+             "port %0d frame %0d (%0d bytes, priority %0d, %s) from tod %0d to %0d: gate closed at tod %0d, %s",
              record.port, record.id, record.length, g, record.stream.name(),
              model.tod.at(record.present_cycle), model.tod.at(record.end_cycle),
-             model.tod.at(c)));
+             model.tod.at(c), gate.describe(c)));
         return;
       end
       if (stays >= record.end_cycle - 1) break;
@@ -343,6 +360,14 @@ class lub_gate_checker;
     return low;
   endfunction
 
+  // hold was high at some cycle of [from, to]
+  function bit hold_within(int port, longint from, longint to);
+    int i;
+    i = edge_index(port, from);
+    if (edge_value[port][i]) return 1'b1;
+    return i + 1 < edge_cycle[port].size() && edge_cycle[port][i+1] <= to;
+  endfunction
+
   // the recorded hold over [from, to], outside the cycles whose expected state is not known
   function void trace_check(int port, longint from, longint to, bit value);
     lub_gate_port gate;
@@ -426,7 +451,8 @@ class lub_gate_checker;
         if (overruns_seen[p] > 0) coverage.sample_gate_overrun(p);
       end
     end
-    $display("gate checks: %0d windows checked, %0d skipped near a setting change or step, %0d preempted, %0d idle waits checked, %0d hold cycles checked",
-             windows_checked, windows_skipped, preempted_skipped, idle_checked, hold_cycles_checked);
+    $display("gate checks: %0d windows checked, %0d skipped near a setting change or step, %0d preempted, %0d preemptable frames behind express frames, %0d idle waits checked, %0d hold cycles checked",
+             windows_checked, windows_skipped, preempted_skipped, delayed_skipped, idle_checked,
+             hold_cycles_checked);
   endfunction
 endclass

@@ -247,7 +247,7 @@ class lub_mac_merge;
       preempt_in_fragment_a :
       assert (sending == WIRE_PREEMPT && preempt_open)
       else fail($sformatf("MAC of port %0d took a preemptable beat outside a fragment", port));
-      scoreboard.gates.preempt_taken(port);
+      scoreboard.gates.preempt_taken(port, preempt.beats == 0);
       scoreboard.gates.fragments[port] = fragments;
       bytes = preempt.take(vif.pm_tdata, vif.pm_tkeep, vif.pm_tlast, vif.pm_tuser, backpressure);
       beats_seen++;

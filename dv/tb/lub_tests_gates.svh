@@ -24,18 +24,19 @@ class lub_test_gate extends lub_test_preempt;
 
   // RU port p reaches priority c of DU port 8 + p % 2 by PCP, DU port 8 reaches RU ports 0 to 3
   // and DU port 9 RU ports 4 to 7 by flow identifier 0x0A00 + 8 P + c, and a DU frame without
-  // one reaches RU port 0 or 4
+  // one reaches RU port 0 or 4. Class c takes reservation group c.
   function void gate_plan();
     for (int p = 0; p < NumRu; p++) begin
       for (int c = 0; c < NumPrios; c++) begin
-        env.add_flow(make_flow(p, 1'b0, 0, 1'b1, c, KIND_UNICAST, 64 + 8 * (p % 2) + c, c));
+        env.add_flow(make_flow(p, 1'b0, 0, 1'b1, c, KIND_UNICAST, 64 + 8 * (p % 2) + c, c, c));
       end
     end
     for (int d = NumRu; d < NumPorts; d++) begin
       for (int c = 0; c < NumPrios; c++) begin
-        env.add_flow(make_flow(d, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * 4 * (d - NumRu) + c, c));
+        env.add_flow(make_flow(d, 1'b0, 0, 1'b1, c, KIND_UNICAST, 8 * 4 * (d - NumRu) + c, c, c));
         for (int r = 4 * (d - NumRu); r < 4 * (d - NumRu) + 4; r++) begin
-          env.add_flow(make_flow(d, 1'b1, 'h0A00 + 8 * r + c, 1'b1, c, KIND_UNICAST, 8 * r + c, c));
+          env.add_flow(make_flow(d, 1'b1, 'h0A00 + 8 * r + c, 1'b1, c, KIND_UNICAST, 8 * r + c, c,
+                                 c));
         end
       end
     end
@@ -74,9 +75,15 @@ class lub_test_gate extends lub_test_preempt;
     end
   endfunction
 
-  task setup();
+  // lossless classes get 1,024 cells of reservation each
+  task setup(bit [7:0] lossless = 8'h00);
     gate_plan();
+    if (lossless != 0) begin
+      env.write(RegLosslessClasses, lossless);
+      for (int c = 0; c < NumPrios; c++) if (lossless[c]) env.write(RegResv + 16'(4 * c), 1024);
+    end
     env.apply_plan(env.plan);
+    if (lossless != 0) env.poll_reg(RegPartPending, 0, 32'h1, "PART_PENDING before traffic", 1000);
     set_mac(10'h3FF, MAC_PREEMPT, 0, 1'b1);
   endtask
 
@@ -122,11 +129,7 @@ class lub_test_gate extends lub_test_preempt;
     return segment.start + cycles * segment.list.cycle_time;
   endfunction
 
-  task lossless_strict(int port, int prio);
-    bit [31:0] classes;
-    classes = env.model.lossless_classes;
-    classes[prio] = 1'b1;
-    env.write(RegLosslessClasses, classes);
+  task make_strict(int port, int prio);
     env.write(queue_reg(8 * port + prio, QueueCfg), 32'h61);
   endtask
 
@@ -192,9 +195,9 @@ class lub_test_gate_windows_full_load extends lub_test_gate;
     longint total[NumPorts];
     int count[NumPorts];
     int frames;
-    setup();
+    setup(8'h80);
     for (int p = 0; p < NumPorts; p++) begin
-      lossless_strict(p, 7);
+      make_strict(p, 7);
       env.driver[p].rate_percent = 85;
       env.driver[p].honor_xoff = 1'b1;
       env.gate_enable(p, 8'hFF);
@@ -297,8 +300,8 @@ class lub_test_gate_review_g2 extends lub_test_gate;
   endfunction
 
   task body();
-    setup();
-    lossless_strict(8, 3);
+    setup(8'h08);
+    make_strict(8, 3);
     env.gate_enable(8, 8'hFF);
 
     // gate 3 open for 500 ns (6,250 bytes): a 9,216-byte frame is too long for it
@@ -425,8 +428,8 @@ class lub_test_gate_review_g5 extends lub_test_gate;
   endfunction
 
   task body();
-    setup();
-    lossless_strict(0, 6);
+    setup(8'h40);
+    make_strict(0, 6);
     env.gate_enable(0, 8'hFF);
     start_list(0, 5000, '{8'hBF, 8'hFF}, '{GateOpSet, GateOpSet}, '{1000, 4000});
     wait_change(0);
