@@ -228,7 +228,7 @@
     // longest open run of a gate in bytes, before the allowance and margin
     function longint longest_bytes(int g);
       longint ns;
-      if (kind != GSEG_LIST) return GateNever;
+      if (kind != GSEG_LIST && !(kind == GSEG_FROZEN && list != null)) return GateNever;
       ns = list.longest(g);
       if (ns >= GateNever) return GateNever;
       return gate_bytes(ns, rate) - allowance - gate_bytes(GateMarginNs, rate);
@@ -247,6 +247,7 @@
     lub_gate_list oper;
     lub_gate_list next;
     bit running;
+    bit ever_ran;
     bit pending;
     bit step_pending;
     bit time_known;
@@ -292,6 +293,7 @@
       oper = new();
       next = null;
       running = 1'b0;
+      ever_ran = 1'b0;
       pending = 1'b0;
       step_pending = 1'b0;
       time_known = 1'b0;
@@ -388,8 +390,9 @@
       stamp(segment);
       begin_segment(segment, at);
       if (pending) begin
-        if (running) admin = oper.copy();
+        if (ever_ran) admin = oper.copy();
         else admin = new();
+        ever_ran = 1'b1;
         code = GATE_CODE_DONE;
         changes_done++;
       end else restarts++;
@@ -572,6 +575,7 @@
       if (segments[$].kind == GSEG_LIST) begin
         segment = new();
         segment.kind = GSEG_FROZEN;
+        segment.list = segments[$].list;
         segment.gates = gates_at(segments[$], cycle - 1);
         segment.hold = hold_at(segments[$], cycle - 1);
         stamp(segment);

@@ -16,6 +16,10 @@ endclass
 class lub_gate_checker;
   // cycles of pipeline on either side of an expected hold edge, and of start latency
   localparam int HoldSlack = 4;
+
+  // cycles from the start decision of a frame to its first beat presented, on top of the three
+  // cycles of the gate state; only a start under too_long relies on the state
+  localparam int StartSlack = 8;
   localparam int IdleBound = 64;
 
   lub_model model;
@@ -199,18 +203,29 @@ class lub_gate_checker;
       return;
     end
     if (!segment.check()) return;
+    // a preemptable frame may also start through the relief of a close under hold, which is
+    // no overrun
     if (record.present_cycle >= gate.overrun_clear_cycle) begin
-      if (too_long(segment, g, record.length, 2)) overruns_sure[record.port]++;
+      if (too_long(segment, g, record.length, 2) &&
+          !(record.stream == STREAM_PREEMPT && segment.active && segment.list != null &&
+            segment.list.has_hold()))
+        overruns_sure[record.port]++;
       else if (too_long(segment, g, record.length, -2)) overruns_maybe[record.port]++;
     end
 
-    // the first beat needs an open gate
+    // the first beat needs an open gate, a few cycles before it for a frame too long for any
+    // window
     begin
       bit check;
       bit open;
       bit hard;
       longint stays;
       gate.state_at(record.present_cycle, g, check, open, stays, hard);
+      if (!open && too_long(segment, g, record.length, -2)) begin
+        for (int back = 1; back <= 3 + StartSlack && !open; back++) begin
+          gate.state_at(record.present_cycle - back, g, check, open, stays, hard);
+        end
+      end
       if (!open) begin
         fail($sformatf(
              "port %0d started frame %0d (%0d bytes, priority %0d, %s) at tod %0d (cycle %0d) with its gate closed, %s",

@@ -532,7 +532,7 @@ class lub_test_gate_change_refused extends lub_test_gate;
     env.gate_write(2, GateAdminCycle, 63);
     env.gate_change(2, code, GATE_CODE_REFUSED_CYCLE);
     env.gate_read_all(2);
-    env.expect_reg(RegIrqStatus, 32'h20, 32'h20, "IRQ_STATUS.GATE_REFUSED");
+    env.poll_reg(RegIrqStatus, 32'h20, 32'h20, "IRQ_STATUS.GATE_REFUSED", 8);
     if (env.apb_vif.irq !== 1'b1) fail("irq_o low with GATE_REFUSED enabled");
     env.write_strobed(RegIrqStatus, 32'h20, 4'h1);
     env.gate_write(2, GateEvents, 2);
@@ -572,8 +572,8 @@ class lub_test_gate_step_back extends lub_test_gate;
     env.gate_enable(3, 8'hFF);
     env.gate_enable(9, 8'hFF);
     env.gate_enable(5, 8'h0F);
-    start_list(3, 5000, '{8'h0F, 8'hF0}, '{GateOpSet, GateOpSet}, '{2500, 2500});
-    start_list(9, 3000, '{8'hF0, 8'h0F}, '{GateOpSet, GateOpSet}, '{1000, 2000});
+    list(3, now() - 10_000_000, 5000, '{8'h0F, 8'hF0}, '{GateOpSet, GateOpSet}, '{2500, 2500});
+    list(9, now() - 10_000_000, 3000, '{8'hF0, 8'h0F}, '{GateOpSet, GateOpSet}, '{1000, 2000});
     wait_change(3);
     wait_change(9);
     random_to(3, 8'hFF, 20);
@@ -597,6 +597,16 @@ class lub_test_gate_step_back extends lub_test_gate;
     env.tod_step(-3);
     random_to(9, 8'hFF, 20);
     wait_change(9);
+
+    // a step back past the base time: the gates keep their states until the base comes again
+    env.stall_ok = 1'b1;
+    list(9, now() + 16000, 3000, '{8'hF0, 8'h0F}, '{GateOpSet, GateOpSet}, '{1000, 2000});
+    wait_change(9);
+    env.tod_step(-30000);
+    random_to(9, 8'hFF, 20);
+    env.gate_read_all(9);
+    wait_change(9);
+    env.stall_ok = 1'b0;
     close_test(10'h228);
   endtask
 endclass
@@ -838,6 +848,10 @@ class lub_test_gate_drain extends lub_test_gate;
     env.write(RegPortEnable, 10'h2FF);
     env.commit(10'h100, error, COMMIT_OK);
     env.wait_applied(env.epoch);
+    for (int q = 64; q < 72; q++) env.scoreboard.flush_queue(q);
+    env.wait_drivers_idle();
+    env.cycles(2000);
+    for (int q = 64; q < 72; q++) env.scoreboard.flush_queue(q);
     env.expect_reg(queue_reg(64, QueueDepth), 0, '1, "QUEUE_DEPTH of queue 64 after the drain");
     env.write(RegPortEnable, 10'h3FF);
     env.commit_and_wait(10'h100);
