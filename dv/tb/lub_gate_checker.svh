@@ -203,12 +203,12 @@ class lub_gate_checker;
       return;
     end
     if (!segment.check()) return;
-    // a preemptable frame may also start through the relief of a close under hold, which is
-    // no overrun
+    // A preemptable frame may also start through the relief of a close under hold, and during a
+    // restart the room of a frozen gate runs to the restart time, so either start may be no
+    // overrun.
     if (record.present_cycle >= gate.overrun_clear_cycle) begin
-      if (too_long(segment, g, record.length, 2) &&
-          !(record.stream == STREAM_PREEMPT && segment.active && segment.list != null &&
-            segment.list.has_hold()))
+      if (too_long(segment, g, record.length, 2) && segment.kind == GSEG_LIST &&
+          !(record.stream == STREAM_PREEMPT && segment.active && segment.list.has_hold()))
         overruns_sure[record.port]++;
       else if (too_long(segment, g, record.length, -2)) overruns_maybe[record.port]++;
     end

@@ -587,7 +587,7 @@ class lub_test_gate_step_back extends lub_test_gate;
     wait_change(9);
 
     // a step while a change is pending gives it a new change time
-    list(3, now() - 500, 4000, '{8'h3C, 8'hC3}, '{GateOpSet, GateOpSet}, '{2000, 2000});
+    list(3, now() - 10_000_500, 4000, '{8'h3C, 8'hC3}, '{GateOpSet, GateOpSet}, '{2000, 2000});
     env.tod_step(-300_000);
     env.gate_read_all(3);
     random_to(3, 8'hFF, 10);
