@@ -469,9 +469,14 @@ package lub_model_pkg;
       this.hist_en = hist_en;
       this.preempt_en = preempt_en;
       this.gate_en = gate_en;
-      this.tod = tod;
-      if (tod == null) this.tod = new();
-      foreach (gate[p]) gate[p] = new(p, gate_en, this.tod);
+      begin
+        string state;
+        state = process::self().get_randstate();
+        this.tod = tod;
+        if (tod == null) this.tod = new();
+        foreach (gate[p]) gate[p] = new(p, gate_en, this.tod);
+        process::self().set_randstate(state);
+      end
       admission_slack = 16;
       reset_era = 0;
       uncertain_frames = 0;

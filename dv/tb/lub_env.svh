@@ -57,8 +57,14 @@ class lub_env;
   function void build();
     lub_stream_sink spare;
     longint tod_start;
+    string state;
     if (!$value$plusargs("TOD_START=%d", tod_start)) tod_start = 64'd1_700_000_000_000_000_000;
+
+    // The time of day and the gates are made without drawing on the caller's random state, so
+    // that every test keeps the frames it had before them.
+    state = process::self().get_randstate();
     tod = new(tod_start);
+    process::self().set_randstate(state);
     model = new(mcast_en, shaper_en, hist_en, preempt_en, gate_en, tod);
     coverage = new();
     scoreboard = new(model, coverage);
@@ -248,6 +254,8 @@ class lub_env;
   // the settings of the gates that live in other registers
   function void gate_settings(bit [15:0] addr, longint start);
     int port;
+    string state;
+    state = process::self().get_randstate();
     if (addr >= RegPreemptBase && addr < RegPreemptBase + 16'(NumPorts * 'h20) &&
         addr[4:0] == PreemptCfg) begin
       port = (addr - RegPreemptBase) / 'h20;
@@ -257,6 +265,7 @@ class lub_env;
       port = (addr - RegPortBase) / 'h40;
       model.gate[port].set_overhead(model.wire_overhead[port], start, cycle_count);
     end
+    process::self().set_randstate(state);
   endfunction
 
   // gate registers: PSLVERR against the model, and a change waits until its time is known

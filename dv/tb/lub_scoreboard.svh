@@ -137,7 +137,12 @@ class lub_scoreboard;
   function new(lub_model model, lub_coverage coverage);
     this.model = model;
     this.coverage = coverage;
-    gates = new(model, coverage);
+    begin
+      string state;
+      state = process::self().get_randstate();
+      gates = new(model, coverage);
+      process::self().set_randstate(state);
+    end
     gates.scoreboard = this;
     bound_check = 1'b1;
     bound_worst_margin = 1 << 30;
@@ -356,7 +361,12 @@ class lub_scoreboard;
     recent_ends.delete();
     foreach (histogram[c, b]) histogram[c][b] = 0;
     model.core_reset();
-    foreach (model.gate[p]) model.gate[p].core_reset(cycle_count);
+    begin
+      string state;
+      state = process::self().get_randstate();
+      foreach (model.gate[p]) model.gate[p].core_reset(cycle_count);
+      process::self().set_randstate(state);
+    end
     count_era = model.reset_era;
   endfunction
 

@@ -194,6 +194,7 @@ class lub_test_gate_windows_full_load extends lub_test_gate;
     longint worst[NumPorts];
     longint total[NumPorts];
     int count[NumPorts];
+    longint first_delay[NumPorts][longint];
     int frames;
     setup(8'h80);
     for (int p = 0; p < NumPorts; p++) begin
@@ -205,11 +206,12 @@ class lub_test_gate_windows_full_load extends lub_test_gate;
       else start_list(p, 10000, '{8'h80, 8'h7F}, '{GateOpSet, GateOpSet}, '{2000, 8000});
     end
     for (int p = 0; p < NumPorts; p++) wait_change(p);
-    frames = $value$plusargs("GATE_FRAMES=%d", frames) ? frames : 60;
+    frames = $value$plusargs("GATE_FRAMES=%d", frames) ? frames : 160;
     env.traffic(10'h3FF, frames, frames * 4);
     close_test(10'h3FF, 1'b1);
 
-    // from the start of the window to the first beat of a control frame that waited for it
+    // from the start of each window to the first beat of the first control frame that waited
+    // for it
     foreach (worst[p]) begin
       worst[p] = 0;
       total[p] = 0;
@@ -227,14 +229,21 @@ class lub_test_gate_windows_full_load extends lub_test_gate;
       t = env.tod.at(record.present_cycle);
       start = t - (t - segment.start) % segment.list.cycle_time;
       if (env.tod.at(record.in_cycle) >= start) continue;
-      count[record.port]++;
-      total[record.port] += t - start;
-      if (t - start > worst[record.port]) worst[record.port] = t - start;
+      if (!first_delay[record.port].exists(start) || t - start < first_delay[record.port][start])
+        first_delay[record.port][start] = t - start;
+    end
+    foreach (first_delay[p]) begin
+      foreach (first_delay[p][start]) begin
+        count[p]++;
+        total[p] += first_delay[p][start];
+        if (first_delay[p][start] > worst[p]) worst[p] = first_delay[p][start];
+      end
     end
     foreach (worst[p]) begin
       $display("METRIC gate_window_first_beat_port%0d_worst_ns=%0d", p, worst[p]);
       $display("METRIC gate_window_first_beat_port%0d_mean_ns=%0d", p,
                count[p] > 0 ? total[p] / count[p] : 0);
+      $display("METRIC gate_window_first_beat_port%0d_windows=%0d", p, count[p]);
     end
     $display("METRIC residence_worst_margin=%0d", env.scoreboard.bound_worst_margin);
     if (env.scoreboard.bound_checked == 0) fail("no control frame had its residence checked");
