@@ -464,6 +464,10 @@ class lub_gate_checker;
                          overruns_sure[p], overruns_sure[p] + overruns_maybe[p]));
         end
         if (overruns_seen[p] > 0) coverage.sample_gate_overrun(p);
+        if (overruns_seen[p] + overruns_sure[p] + overruns_maybe[p] > 0) begin
+          $display("METRIC gate_overruns_port%0d=%0d (model %0d sure, %0d possible)", p,
+                   overruns_seen[p], overruns_sure[p], overruns_maybe[p]);
+        end
       end
     end
     $display("gate checks: %0d windows checked, %0d skipped near a setting change or step, %0d preempted, %0d preemptable frames behind express frames, %0d idle waits checked, %0d hold cycles checked",

@@ -61,9 +61,10 @@ class lub_test_gate extends lub_test_preempt;
     return egress >= NumRu ? egress - NumRu : (egress < 4 ? NumRu : NumRu + 1);
   endfunction
 
-  // ns from the put of a frame to its last beat in, at the ingress line rate
+  // ns from the put of a frame on an idle ingress port to its last beat in
   function longint ingress_ns(int egress, int size);
-    return wire_ns(ingress_of(egress), size + WireOverhead) + 100;
+    if (egress < NumRu) return size * 10 / 256 + 40;
+    return (size + WireOverhead) * 8 / 25 + 40;
   endfunction
 
   // random frames of the given priorities to an egress port
@@ -273,6 +274,46 @@ class lub_test_gate_review_g1 extends lub_test_gate;
     end
   endtask
 
+  // the reviewed case: an open old list, then gates 0 to 6 open for 100 ns and gate 7 alone for
+  // 20 us, with the frame arriving just before the change, or right after a CONFIG_CHANGE with
+  // a past base time
+  task control_window(int port, bit past);
+    for (int k = 0; k < 4; k++) begin
+      longint change;
+      start_list(port, 1000, '{8'hFF}, '{GateOpSet}, '{1000});
+      wait_change(port);
+      env.cycles(2000);
+      if (past) begin
+        list(port, now() - 5_000_000 - 777 * k, 20100, '{8'h7F, 8'h80}, '{GateOpSet, GateOpSet},
+             '{100, 20000});
+        send_to(port, 0, 9216);
+      end else begin
+        list(port, now() + 14000, 20100, '{8'h7F, 8'h80}, '{GateOpSet, GateOpSet}, '{100, 20000});
+        change = env.model.gate[port].change_time;
+        wait_tod(change - wire_ns(port, 9236) - ingress_ns(port, 9216) - 300 +
+                 k * wire_ns(port, 9236) / 3);
+        send_to(port, 0, 9216);
+      end
+      wait_change(port);
+      env.cycles(1000);
+    end
+    start_list(port, 1000, '{8'hFF}, '{GateOpSet}, '{1000});
+    wait_change(port);
+  endtask
+
+  // a backward step in an open entry, with 9,216-byte frames that just fit it
+  task step_in_entry(int port);
+    list(port, now() - 3_000_000, 6000, '{8'hFF, 8'h80}, '{GateOpSet, GateOpSet}, '{3000, 3000});
+    wait_change(port);
+    for (int i = 0; i < 6; i++) send_to(port, 0, 9216);
+    env.cycles(4000);
+    wait_tod(next_cycle_start(port, now()) + 1500);
+    env.tod_step(-2000);
+    wait_change(0);
+    wait_change(8);
+    env.cycles(8000);
+  endtask
+
   task body();
     setup();
     foreach (env.driver[p]) env.driver[p].rate_percent = 100;
@@ -280,6 +321,12 @@ class lub_test_gate_review_g1 extends lub_test_gate;
     env.gate_enable(8, 8'hFF);
     last_moment(0);
     last_moment(8);
+    control_window(0, 1'b0);
+    control_window(8, 1'b0);
+    control_window(0, 1'b1);
+    control_window(8, 1'b1);
+    step_in_entry(0);
+    step_in_entry(8);
 
     // a base time far in the past
     list(0, now() - 123_456_789, 7000, '{8'h0F, 8'hF0}, '{GateOpSet, GateOpSet}, '{3500, 3500});
