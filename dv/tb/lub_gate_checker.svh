@@ -317,7 +317,7 @@ class lub_gate_checker;
         if (fit_last < -1) fit_last = record.present_cycle;
         if (fit_last - c > IdleBound) begin
           fail($sformatf(
-               "port %0d held back frame %0d (%0d bytes, priority %0d) from tod %0d to %0d with its gate open and room for it stays tod %0d",
+               "port %0d held back frame %0d (%0d bytes, priority %0d) from tod %0d to %0d with its gate open and room for it until tod %0d",
                record.port, record.id, record.length, g, model.tod.at(c),
                model.tod.at(record.present_cycle), close));
           return;
