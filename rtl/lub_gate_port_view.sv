@@ -32,8 +32,10 @@ module lub_gate_port_view
     /* verilator lint_on UNUSEDSIGNAL */
     input  lub_gate_result_t                          result_i,
     input  logic                                      result_ok_i,
+    input  logic                                      rise_ok_i,
     input  logic                                      hold_state_i,
     input  logic                                      took_i,
+    input  logic                                      first_cycle_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // each list gives the view only part of its summary
     input  lub_gate_summary_t                         oper_summary_i,
@@ -59,12 +61,15 @@ module lub_gate_port_view
     logic enable;
     logic running;
     logic frozen;
+    logic first_cycle;
     logic pending;
     logic restart;
     logic known;
     logic ok;
     logic [NUM_PRIOS-1:0] open;
-    lub_gate_result_t result;
+    logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] run;
+    logic [NUM_PRIOS-1:0] close_hold;
+    logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] relief_run;
   } sample_t;
 
   function automatic logic [GATE_RUN_W-1:0] add_run(logic [GATE_RUN_W-1:0] a,
@@ -120,6 +125,7 @@ module lub_gate_port_view
   logic [GATE_RUN_W-1:0] bytes;
   logic [GATE_RUN_W-1:0] bytes_left_q;
   logic [GATE_RUN_W-1:0] bytes_cut_q;
+  logic cut_ok_q;
   logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] room_q;
   logic [NUM_PRIOS-1:0][GATE_RUN_W-1:0] until_q;
   logic [ADM_W-1:0] margin_q;
@@ -155,7 +161,7 @@ module lub_gate_port_view
       to_rise_q     <= result_i.to_rise;
       cut_rise_q    <= cut_left_i;
       first_rise_q  <= pend_summary_i.first_rise;
-      rise_old_ok_q <= running_i && !frozen_i && result_ok_i;
+      rise_old_ok_q <= running_i && !frozen_i && rise_ok_i;
       rise_new_ok_q <= running_i && !frozen_i && pending_i && known_i && cut_ready_i && pend_ok_i;
       rise_limit_q  <= RISE_W'(hold_advance_i) + RISE_W'(RISE_EARLY_NS);
     end
@@ -193,12 +199,15 @@ module lub_gate_port_view
   assign sample.enable = enable_i;
   assign sample.running = running_i;
   assign sample.frozen = frozen_i;
+  assign sample.first_cycle = first_cycle_i;
   assign sample.pending = pending_i;
   assign sample.restart = restart_i;
   assign sample.known = known_i;
   assign sample.ok = result_ok_i;
   assign sample.open = open_now;
-  assign sample.result = result_i;
+  assign sample.run = result_i.run;
+  assign sample.close_hold = result_i.close_hold;
+  assign sample.relief_run = result_i.relief_run;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,10 +253,12 @@ module lub_gate_port_view
     if (!rst_ni) begin
       bytes_left_q <= '0;
       bytes_cut_q  <= '0;
+      cut_ok_q     <= 1'b0;
       sample3_q    <= '0;
       pair_q       <= 1'b0;
     end else if (prod_cut_q) begin
       bytes_cut_q <= prod_cut_ok_q ? bytes : '0;
+      cut_ok_q    <= prod_cut_ok_q;
       pair_q      <= 1'b1;
     end else begin
       bytes_left_q <= bytes;
@@ -273,13 +284,13 @@ module lub_gate_port_view
         end else if (!sample3_q.ok) begin
           own = '0;
         end else begin
-          own = add_run(bytes_left_q, sample3_q.result.run[g]);
+          own = add_run(bytes_left_q, sample3_q.run[g]);
         end
         shorter = (own < bytes_cut_q) ? own : bytes_cut_q;
         if (!sample3_q.pending && !sample3_q.restart) begin
           room_q[g]  <= own;
           until_q[g] <= own;
-        end else if (sample3_q.pending && sample3_q.known && add_run(
+        end else if (sample3_q.pending && sample3_q.known && cut_ok_q && add_run(
                 own, GATE_RUN_W'(1)
             ) >= bytes_cut_q) begin
           room_q[g]  <= add_run(bytes_cut_q, pend_ok_i ? pend_summary_i.start_run[g] : '0);
@@ -316,10 +327,13 @@ module lub_gate_port_view
         logic [GATE_BYTES_W-1:0] room;
         logic relief;
         room = (open_now[g] && sample4_q.open[g]) ? take_off(room_q[g], admit_q) : '0;
+        // The stored hold states are those of every cycle after the first, which starts with hold
+        // clear, so the first cycle of a list gives no relief.
         relief = open_now[g] && sample4_q.open[g] && sample4_q.running && !sample4_q.frozen
+            && !sample4_q.first_cycle
             && sample4_q.ok && !sample4_q.pending && !sample4_q.restart
-            && sample4_q.result.close_hold[g]
-            && sample4_q.result.relief_run[g] != '0;
+            && sample4_q.close_hold[g]
+            && sample4_q.relief_run[g] != '0;
         if (!enable_i) begin
           view_o.room[g] <= '1;
           view_o.until_open[g] <= '1;
@@ -337,7 +351,7 @@ module lub_gate_port_view
           view_o.until_open[g] <= open_now[g] ? room : take_off(until_q[g], admit_q);
           view_o.relief[g] <= relief;
           view_o.relief_room[g] <= relief ? take_off(
-              sample4_q.result.relief_run[g], ADM_W'(allowance_i)
+              sample4_q.relief_run[g], ADM_W'(allowance_i)
           ) : '0;
           view_o.longest[g] <= (running_i && oper_ok_i) ? take_off(
               oper_summary_i.longest[g], admit_q

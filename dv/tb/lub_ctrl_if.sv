@@ -11,7 +11,6 @@ interface lub_ctrl_if (
   initial begin
     rst_n = 1'b1;
     init_done = 1'b0;
-    tod = '0;
     #0.5 rst_n = 1'b0;
   end
 

@@ -64,6 +64,7 @@ class lub_env;
     // that every test keeps the frames it had before them.
     state = process::self().get_randstate();
     tod = new(tod_start);
+    bench_tod = tod;
     process::self().set_randstate(state);
     model = new(mcast_en, shaper_en, hist_en, preempt_en, gate_en, tod);
     coverage = new();
@@ -95,16 +96,7 @@ class lub_env;
     fork
       watchdog();
       watch_xoff();
-      drive_tod();
     join_none
-  endtask
-
-  // tod of the model clock, sampled by the design at every core cycle
-  task drive_tod();
-    forever begin
-      @(posedge ctrl_vif.clk);
-      ctrl_vif.tod <= tod.at(cycle_count);
-    end
   endtask
 
   // a time step of tod, and a rate of the model clock in parts per billion; both start two

@@ -5,6 +5,12 @@ package lub_tb_pkg;
   int error_count;
   int frame_ids;
 
+  lub_tod_model bench_tod;
+
+  function automatic longint bench_tod_at(longint cycle);
+    return bench_tod == null ? 0 : bench_tod.at(cycle);
+  endfunction
+
   function automatic void fail(string message);
     error_count++;
     $error("%0d: %s", cycle_count, message);

@@ -26,6 +26,10 @@ module tb #(
 
   always @(negedge clk) cycle_count <= cycle_count + 1;
 
+  // Time of day of the bench's model clock, a function of the cycle count rather than a process
+  // of its own, which would change the random streams of the registered seeds.
+  assign ctrl.tod = bench_tod_at(cycle_count);
+
   lub_ctrl_if ctrl (.clk(clk));
   lub_apb_if apb (.pclk(pclk));
   lub_port_if port[NumPorts] (
