@@ -650,6 +650,25 @@
       endcase
     endfunction
 
+    // the tod at which gate g next closes in a list segment, from a time at which it is open;
+    // an entry shorter than a core cycle closes it too
+    function longint close_after(lub_gate_segment segment, longint t, int g);
+      longint offset;
+      longint cycle_start;
+      int i;
+      offset = (t - segment.start) % segment.list.cycle_time;
+      cycle_start = t - offset;
+      i = segment.list.entry_at(offset);
+      if (!segment.list.gates[i][g]) return t;
+      for (int k = 0; k < 3; k++) begin
+        for (int j = (k == 0 ? i + 1 : 0); j <= segment.list.last_entry(); j++) begin
+          if (!segment.list.gates[j][g])
+            return cycle_start + k * segment.list.cycle_time + segment.list.start_of(j);
+        end
+      end
+      return GateNever;
+    endfunction
+
     // hold as the design should drive it at a cycle, and the next tod at which that may change
     function bit hold_at(lub_gate_segment segment, longint cycle);
       longint next_time;

@@ -122,19 +122,75 @@ class lub_gate_checker;
                          output longint close, output bit hard);
     bit check;
     longint stays;
-    port_model(port).state_at(cycle, g, check, open, stays, hard);
+    lub_gate_segment segment;
+    lub_gate_port gate;
+    gate = port_model(port);
+    segment = gate.segment_at(cycle);
+    gate.state_at(cycle, g, check, open, stays, hard);
     last = stays;
     close = GateNever;
     if (!open) return;
+
+    // in a list the close is found in tod, so that an entry shorter than a cycle counts, and a
+    // run that reaches the end of its segment goes on while the next keeps the gate open
+    if (segment.kind == GSEG_LIST) begin
+      close = gate.close_after(segment, model.tod.at(cycle), g);
+      hard = 1'b0;
+      for (int hop = 0; hop < 8; hop++) begin
+        lub_gate_segment next;
+        longint at;
+        at = close < GateNever ?
+            model.tod.first_at(close, cycle > segment.from ? cycle : segment.from,
+                               segment.to < cycle + 1_000_000_000 ? segment.to :
+                                            cycle + 1_000_000_000) : -1;
+        if (at >= 0) begin
+          last = at - 1;
+          return;
+        end
+        if (segment.to >= GateNever) begin
+          last  = GateNever;
+          close = GateNever;
+          return;
+        end
+        next = gate.segment_at(segment.to + 1);
+        case (next.kind)
+          GSEG_LIST: begin
+            close = gate.close_after(next, model.tod.at(next.from), g);
+            if (close == model.tod.at(next.from)) begin
+              last = segment.to;
+              return;
+            end
+            segment = next;
+          end
+          GSEG_OFF: begin
+            last  = GateNever;
+            close = GateNever;
+            return;
+          end
+          default: begin
+            if (!next.gates[g]) begin
+              last  = segment.to;
+              close = model.tod.at(next.from);
+            end else begin
+              last  = next.to;
+              close = next.to < GateNever ? model.tod.at(next.to + 1) : GateNever;
+              hard  = next.hard_end;
+            end
+            return;
+          end
+        endcase
+      end
+      last = segment.to;
+      return;
+    end
     while (!hard && stays < GateNever) begin
       bit next_open;
-      port_model(port).state_at(stays + 1, g, check, next_open, stays, hard);
+      gate.state_at(stays + 1, g, check, next_open, stays, hard);
       if (!next_open) break;
       last = stays;
     end
     if (last < GateNever) begin
-      lub_gate_segment segment;
-      segment = port_model(port).segment_at(last + 1);
+      segment = gate.segment_at(last + 1);
       close = model.tod.at(last + 1);
       if (segment.kind == GSEG_LIST && segment.from == last + 1) close = segment.start;
     end
@@ -256,30 +312,26 @@ class lub_gate_checker;
     // open from the first beat presented to the last beat taken, the last cycle being the
     // sampling slack of tod
     windows_checked++;
-    while (c < record.end_cycle) begin
-      bit check;
+    begin
       bit open;
       bit hard;
-      longint stays;
-      gate.state_at(c, g, check, open, stays, hard);
+      longint last;
+      longint close;
+      open_run(record.port, g, c, open, last, close, hard);
       if (!open) begin
         fail($sformatf(
              "port %0d frame %0d (%0d bytes, priority %0d, %s) from tod %0d to %0d: gate closed at tod %0d, %s",
              record.port, record.id, record.length, g, record.stream.name(),
              model.tod.at(record.present_cycle), model.tod.at(record.end_cycle),
              model.tod.at(c), gate.describe(c)));
-        return;
-      end
-      if (stays >= record.end_cycle - 1) break;
-      if (hard) begin
+      end else if (last < record.end_cycle - 1) begin
         fail($sformatf(
-             "port %0d frame %0d (%0d bytes, priority %0d, %s) from tod %0d to %0d runs over the restart at tod %0d",
+             "port %0d frame %0d (%0d bytes, priority %0d, %s) from tod %0d to %0d runs over the %s at tod %0d, %s",
              record.port, record.id, record.length, g, record.stream.name(),
              model.tod.at(record.present_cycle), model.tod.at(record.end_cycle),
-             model.tod.at(stays + 1)));
-        return;
+             hard ? "restart" : "close of its gate", close >= GateNever ? model.tod.at(last + 1) : close,
+             gate.describe(record.present_cycle)));
       end
-      c = stays + 1;
     end
   endfunction
 
