@@ -5,6 +5,7 @@ interface lub_ctrl_if (
 );
   logic rst_n;
   logic init_done;
+  logic [63:0] tod;
 
   // a falling edge at the start resets the asynchronous flops before the first clock
   initial begin

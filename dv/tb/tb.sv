@@ -26,6 +26,10 @@ module tb #(
 
   always @(negedge clk) cycle_count <= cycle_count + 1;
 
+  // Time of day of the bench's model clock, a function of the cycle count rather than a process
+  // of its own, which would change the random streams of the registered seeds.
+  assign ctrl.tod = bench_tod_at(cycle_count);
+
   lub_ctrl_if ctrl (.clk(clk));
   lub_apb_if apb (.pclk(pclk));
   lub_port_if port[NumPorts] (
@@ -74,13 +78,8 @@ module tb #(
   logic [1:0] du_pm_tready;
   logic [1:0][7:0] du_pause;
   logic [1:0][7:0] du_xoff;
-  logic [63:0] tod;
   logic [NumRu-1:0] ru_hold;
   logic [1:0] du_hold;
-
-  // Time of day, 2 and 3 ns in turn, taken from the cycle count rather than from a process of its
-  // own, which would change the random streams of the registered seeds.
-  assign tod = 64'(cycle_count * 5 / 2);
 
   for (genvar p = 0; p < NumRu; p++) begin : g_ru
     assign ru_s_tdata[p] = port[p].s_tdata[8*RuBytes-1:0];
@@ -103,6 +102,7 @@ module tb #(
     assign ru_pm_tready[p] = port[p].pm_tready;
     assign ru_pause[p] = port[p].pause;
     assign port[p].xoff = ru_xoff[p];
+    assign port[p].hold = ru_hold[p];
   end
 
   for (genvar d = 0; d < 2; d++) begin : g_du
@@ -126,6 +126,7 @@ module tb #(
     assign du_pm_tready[d] = port[NumRu+d].pm_tready;
     assign du_pause[d] = port[NumRu+d].pause;
     assign port[NumRu+d].xoff = du_xoff[d];
+    assign port[NumRu+d].hold = du_hold[d];
   end
 
   // the netlist has no parameters, and its build is the default one
@@ -142,7 +143,7 @@ module tb #(
 `endif
       .clk_i        (clk),
       .rst_ni       (ctrl.rst_n),
-      .tod_i        (tod),
+      .tod_i        (ctrl.tod),
       .ru_s_tdata_i (ru_s_tdata),
       .ru_s_tkeep_i (ru_s_tkeep),
       .ru_s_tlast_i (ru_s_tlast),
@@ -240,6 +241,14 @@ module tb #(
     assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].m_tvalid))
     else fail($sformatf("port %0d egress tvalid unknown", p));
 
+    hold_known_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].hold))
+    else fail($sformatf("port %0d hold unknown", p));
+
+    hold_low_a :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) !(GATE_EN && PREEMPT_EN) |-> !port[p].hold)
+    else fail($sformatf("port %0d hold high in a build without gates or preemption", p));
+
     xoff_known_a :
     assert property (@(posedge clk) disable iff (!ctrl.rst_n) !$isunknown(port[p].xoff))
     else fail($sformatf("port %0d xoff unknown", p));
@@ -325,7 +334,7 @@ module tb #(
 
   initial begin
     if (!$value$plusargs("TEST=%s", name)) name = "smoke_ul";
-    env = new(MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN);
+    env = new(MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN, GATE_EN);
     env.test_name = name;
     env.ctrl_vif = ctrl;
     env.apb_vif = apb;
@@ -342,8 +351,8 @@ module tb #(
     env.build();
     test = make_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
-    $display("running %s, multicast %0d shaper %0d histogram %0d preemption %0d", name, MCAST_EN,
-             SHAPER_EN, HIST_EN, PREEMPT_EN);
+    $display("running %s, multicast %0d shaper %0d histogram %0d preemption %0d gates %0d", name,
+             MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN, GATE_EN);
     if (env.mix > 0) $display("frame mix %0d", env.mix);
     test.run();
   end
