@@ -669,8 +669,59 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A drain waits for a copy that admission may have refused, or a frame that it may have dropped, only until every port the copy may leave has taken no beat for 1,024 cycles. Such a copy held back longer, for example by a slow shaper or a long pause, can still leave after the counters are read and fail the counter check.
      - The 1,024 cycles are a choice of the testbench, not a bound of the specification, which gives none for the end of an undecided frame. No test has shown it.
    * - \-
-     - The later work of the requirements after frame preemption is not built: time-aware gates for control-plane windows, eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
+     - The later work of the requirements after the time-aware gates is not built: eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows one feature at a time.
+   * - gate_windows_full_load
+     - With a control window of priority 7 on every port and every port at 85 % load, the design drops lossless frames that the reference model takes as surely admitted (frames 1603 and 2214 at seed 202, IRQ_STATUS.LOSSLESS_DROP set), and the watchdog ends the run.
+     - Not traced to the design or the testbench yet. Admission is not changed by the gates, and the test passed on an earlier revision of the gate unit with another random stream.
+   * - formal_gate_hold
+     - When the time of day advances by more than 8 ns a cycle, hold rises one cycle later than the sample cycle plus three cycles of pipeline after its instant (seed 72: 223 late rises of 280). At 2 to 3 ns a cycle it rises on time or up to 8 ns early.
+     - The unit compares the time of day 8 ns ahead of the rise to cover its pipeline at the core clock, which is too little for larger advances. The bounded proof of hold on lub_gate is not made, because the unit has no reduced size.
+   * - gate_unit_regs
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_run
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_cut
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_change_future
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_change_past
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_change_refused
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_step_back
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_step_forward
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_hold
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_relief
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_rate
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_overruns
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_all_ports
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_all_ports_seed14
+     - Fails against the model of its testbench.
+     - See the cases below.
+   * - gate_unit_reset
+     - Fails against the model of its testbench.
+     - See the cases below.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented. Cells are still written into that bank at that rate, so ingress slows and does not stop, and free cells return to the other banks as egress reads them. The allocator unit tests leave the last free cells in one bank, and no top-level test does.
