@@ -67,10 +67,19 @@ With ``line_rate`` set, the MAC takes beats only while the bytes waiting for the
 
 Immediate assertions in the class check its own rules: no express beat inside a fragment, no preemptable beat outside one, and no preemption of a frame that is not open. It counts per port the cycles in which an express beat is offered and not taken, which the scoreboard adds to the residence bound as MAC time.
 
+While hold of its port is high, the MAC merge model ends the preemptable fragment at the first point where it may and takes no further preemptable beat, and express frames are not affected.
+
+Time of day
+-----------
+
+``lub_tod_model`` drives ``tod_i`` from a model clock that advances 2 or 3 ns a cycle, 2.5 ns on average. A test can change its rate for a while or step it backward or forward, and every step is given to the reference model with the cycle in which ``tod_i`` shows it. The value is driven through a continuous assignment, so the clock draws nothing from the random streams of the registered seeds.
+
 Reference model
 ---------------
 
 ``lub_model`` holds the registers, both table banks, the staging log and the epoch. It checks and parses frames (tkeep, tuser, runt, oversize, VLAN tag, PCP and flow identifier), classifies them under the tables of their epoch (flow table by buckets of four ways and the 16-entry CAM, PCP fallback, enables, direction, multicast members), and charges their cells to the budgets in the order of the interface specification: queue minimum, group reservation, pool shared space against alpha times the free shared cells, and port-priority headroom. It returns the charges when the last copy of a frame leaves or is flushed, and keeps the lossless occupancy and the XOFF state of every port-priority. It decides each multicast copy against the copy reservation, copy headroom and lossy copy threshold of its member port, with the copies outside copy headroom kept below the descriptors that the copy headroom leaves, holds the copy until it leaves or is flushed, and keeps PP_COPIES and the copy state of XOFF of every DU port-priority, set by a charge to copy headroom or by PP_COPIES at the XOFF threshold. It follows the carve of every partition item, and admits against the smaller of target and carved amount, with free shared space taken from the carved sizes, minimums and reservations. It keeps every remap hold of an accepted commit, whose fences count a frame once its last beat has been taken on either stream, a queue or a multicast group as its new destination, with its old queues and the frames its fences may count. The removal of a flow entry gives one hold for each distinct destination of its port's PCP entries as staged for the commit, which parks only the frames whose PCP names that destination. A log row of a flow entry staged and removed again before the commit is taken as such a removal, with the queues of the port's committed PCP table as its old queues. It predicts the error of every staging command (FULL, LOG_FULL, BUSY, ARG, ABSENT) and commit request (BUSY, UNNAMED_PORT, OVERCOMMIT with OVER and OVER_INDEX, REMAP_FULL, HOLD_PENDING), serves deficit round robin on recorded frames, and gives the residence-time bound of a lossless frame. It keeps PREEMPT of every port, and for every queue the streams it has been configured for since the last core reset, with each change in force from some cycle of its register write.
+
+``lub_gate_model`` runs the gate schedule of every port from the interface specification on the same time of day: the administrative and operating lists with their swap, cycles with cut and extended entries, the change time of every CONFIG_CHANGE from a future or past base time, each refusal and its code, restarts after time steps with the gates frozen until them, and hold. Register writes of the tests go through the environment, so the model sees every gate register. It gives, for any time, the state of each gate, the close of its open run and the longest open run, from which the scoreboard judges each frame.
 
 Checks
 ------
@@ -88,6 +97,10 @@ Checks
 * The residence-time histogram bins match the stamps of the frames sent, by class, in the tests that end with the common close (smoke, pause_mid_frame, shaper, stage_errors). They read zero in the lean build.
 * No XOFF bit of a lossy class is ever set.
 * No copy leaves a port that the model refuses it for certain, and COPY_DROPS lies between the copies refused for certain and those that may have been refused.
+* With a gate list running, every express frame, and every preemptable frame that was not preempted, is on the wire (first beat presented to last beat taken, in time of day) inside an open window of its gate, or is an overrun that the model calls too long for any window. GATE_OVERRUNS lies between the overruns that are certain and those that are possible.
+* No preemptable beat is taken in a set-and-hold window once HOLD_ADVANCE has passed since hold rose, and every rise and fall of hold lies within 4 cycles of the model's.
+* A frame alone on its port whose gate is open with room for it starts within 64 cycles.
+* The residence bound of a lossless frame adds the time its gate was closed, or open without room for a frame of the longest size, while it waited.
 
 Where the order is free
 -----------------------
@@ -302,6 +315,37 @@ Every test is a line in ``dv/tb/tests.list`` with a fixed seed. It prints ``TEST
      - PREEMPT of every port written with its reserved bits set and with byte strobes, then traffic with four preemptable priorities on every port.
      - Reset values and read-back against the model, TXP counters, preemptable frames on both DU ports; in the lean build every PREEMPT and TXP register reads zero and every frame is express.
 
+The tests of the time-aware gates run every MAC at line rate, so that the wire time of a frame is its length and overhead at the port's rate, and check the windows, hold, overruns and residence as above, with the common counter and empty-buffer checks at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus
+   * - gate_smoke
+     - One port with a two-entry list under traffic.
+   * - throughput_gates_open
+     - throughput with every port's gates enabled and every gate open. The DU egress must still reach 99.5 % of the offered bytes.
+   * - gate_windows_full_load
+     - A control window of strict lossless priority 7 on every port under 85 % load, with the residence of every control frame checked and the time from each window's start to its first control beat reported.
+   * - gate_review_g1 to gate_review_g5
+     - The cases of the review rows G1 to G5 (see the design review).
+   * - gate_change_future, gate_change_past, gate_change_refused
+     - Changes at a future and at past base times, list registers refused while a change is pending, the lists swapped, and each refusal in its order with its event and interrupt.
+   * - gate_step_back, gate_step_forward
+     - Time steps under traffic with a list running, with a change pending and without a list, and forward moves below and above the step size.
+   * - gate_cycle_overrun_underrun
+     - A cycle time shorter than the list, which cuts entries, and one longer, which extends the last entry.
+   * - gate_too_long, gate_rate_too_long
+     - Gates whose longest open run is too short for the frames, and RATE lowered under waiting frames, then 0 and restored: every such frame leaves as a counted overrun, never dropped.
+   * - gate_pause, gate_preempt_hold
+     - Pause beside gates, and hold on both streams with ACTIVE set, HOLD_BYTES, and ACTIVE cleared under a running list.
+   * - gate_remap, gate_drain, gate_enable_toggle
+     - A flow moved between priorities whose gates differ, a port drained under a running list, and ENABLE cleared and set under traffic.
+   * - gate_reset_core, gate_reset_reg
+     - A core or register reset under a running schedule, and an access in the first cycle after it.
+
 The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
 
 Targets
@@ -363,6 +407,8 @@ Cover points
      - Every staging error and every commit error.
    * - ``drop_cg``
      - Every drop reason of the model.
+   * - ``gate_cg``
+     - List operations, CONFIG_CHANGE outcomes by code crossed with port kind, future and past base times, steps backward and forward with and without a pending change, hold rising with each stream busy and overruns, and a cut last entry crossed with hold at the cycle end.
    * - ``event_cg``
      - Pause in mid-frame, frame held by pause, XOFF set and cleared, headroom used, core reset under traffic, register reset in an access, access after each reset, frame after reset, remap under load, drain.
 
@@ -401,11 +447,13 @@ The hardest units have testbenches of their own, each with an independent model 
      - Frames of strict priority 6 selected on port 0 behind a stopped sink, then priority 6 paused for 4,000 cycles while priorities 5 and 0 of the port stay backlogged: the port carries them at 95 % of line rate or more, no frame of priority 6 starts, and priority 6 drains in its order once the pause lifts.
    * - ram_*
      - Each RAM wrapper size of the design built from the platform's macro models against the behavioural wrapper.
+   * - gate_unit_regs, gate_unit_run, gate_unit_cut, gate_unit_change_future, gate_unit_change_past, gate_unit_change_refused, gate_unit_step_back, gate_unit_step_forward, gate_unit_hold, gate_unit_relief, gate_unit_rate, gate_unit_overruns, gate_unit_all_ports, gate_unit_all_ports_seed14, gate_unit_reset
+     - lub_gate against a model of each port's schedule written from the interface specification, checked on all ten ports in every cycle: the registers and their access rules, lists with cut and extended entries, change times and refusals, steps, hold (the list of review row G4 among them), relief, RATE and ALLOWANCE writes, overrun counts and events, and a core reset under a running schedule. The view may lag the time of day by the pipeline the specification allows and be lower than the model by its margin, and is never higher.
 
 Formal proofs
 -------------
 
-``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. With a flow hold, a PCP hold, or the two holds of a removed flow entry and the hold that adds the entry back, they prove by induction that a frame is parked exactly when it belongs to the held flow and ends while its hold stands and before that hold's append, that each side list counts its parked frames and that the held-cell count includes them, and bounded to 7 cycles that a side list is appended only after the flow's frames have left every old queue. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. Given those free properties it proves by induction that the held-cell count equals the queued, in-flight and copy-held cells, and it proves to 7 cycles that a valid head is a queued frame or copy of its own queue. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless, headroom and queue counts and the headroom total equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. A harness of the uplink transmit unit with the scheduler of one port, four queues in use and PREEMPT, STRICT and the MAC's treadys free in every cycle proves, bounded to 12 cycles from reset, that no queue has frames selected or started and not ended on both streams, that a frame starts only as the oldest selected frame of its queue and on the stream it was selected for, and that a queue is selected only on its configured stream. Its cover run reaches a move of a queue to each stream while a frame is open on the stream it leaves. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_holds, formal_qm_holds_pcp, formal_qm_holds_removal, formal_qm_mcast, formal_preempt). The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
+``make formal`` proves the allocator and the queue manager at 16 cells and admission at full size and at a small size with SymbiYosys, and CI runs it. The allocator proofs cover exclusive ownership of every pointer, the free count and grant progress, by induction with four banks and bounded to 10 cycles with two banks. The queue-manager proofs cover the release path and the memory port limits by induction, and exclusive ownership on the discard path, enqueue order, head validity and walker progress bounded to 8 to 18 cycles. With a flow hold, a PCP hold, or the two holds of a removed flow entry and the hold that adds the entry back, they prove by induction that a frame is parked exactly when it belongs to the held flow and ends while its hold stands and before that hold's append, that each side list counts its parked frames and that the held-cell count includes them, and bounded to 7 cycles that a side list is appended only after the flow's frames have left every old queue. A second queue-manager harness runs the downlink with multicast copies (eight RU outputs, 16 cells, two copy slots per port, four queues in use) and proves, bounded to 22 and 24 cycles from reset, that every free hits a cell released, discarded or fully counted on its lane, that the two frees of a cycle differ, that the walker counts only flushed copies, and that a multicast cell is freed once, only after its last read or walker count and within 7 cycles of it. Given those free properties it proves by induction that the held-cell count equals the queued, in-flight and copy-held cells, and it proves to 7 cycles that a valid head is a queued frame or copy of its own queue. The admission proofs, at full size with the partition carve abstracted and bounded to 6 and 8 cycles, cover lossless cells charged only to minimums, reservations and headroom, the headroom of each port-priority within its limit, and counters that return exactly the recorded charge of each released cell. At a small size (one RU and one DU port, two classes, two reservation groups, 16 cells) with the same abstraction, induction proves that the minimum, reservation, lossless, headroom and queue counts and the headroom total equal the charges the unit holds, that each budget stays within its limit, and that the lossless cells of every port-priority never exceed the minimums and reservations together plus its headroom limit. A harness of the uplink transmit unit with the scheduler of one port, four queues in use and PREEMPT, STRICT and the MAC's treadys free in every cycle proves, bounded to 12 cycles from reset, that no queue has frames selected or started and not ended on both streams, that a frame starts only as the oldest selected frame of its queue and on the stream it was selected for, and that a queue is selected only on its configured stream. Its cover run reaches a move of a queue to each stream while a frame is open on the stream it leaves. Each harness also runs in the simulator under random legal stimulus with the same properties as concurrent assertions (formal_alloc, formal_alloc_two_banks, formal_adm, formal_adm_small, formal_qm, formal_qm_paced, formal_qm_holds, formal_qm_holds_pcp, formal_qm_holds_removal, formal_qm_mcast, formal_preempt). A harness of the same transmit unit with the gate view of each port free in every cycle proves, bounded to 8 to 12 cycles, that with the check set no frame starts on a closed gate, that every start fits its room or the relief rule or is an overrun started on an idle stream with exactly one overrun pulse, that a lower-class frame on the express stream ends before a waiting strict queue's gate opens, and that with the check clear the view changes no output (formal_gate and formal_gate_clear run the same properties in the simulator). Hold is checked against a schedule of its own in formal_gate_hold, in simulation only. The harnesses, their assumptions and the depth of each proof are described beside them in dv/formal.
 
 Protocol models
 ---------------
