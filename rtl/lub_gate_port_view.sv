@@ -54,6 +54,8 @@ module lub_gate_port_view
   localparam int unsigned PROD_W = 2 * GATE_RATE_W;
   localparam int unsigned HALF_NS_W = GATE_NS_W / 2;
   localparam int unsigned RISE_W = GATE_NS_W + 1;
+  localparam int unsigned RATE_SETTLE = 12;
+  localparam int unsigned RATE_SETTLE_W = $clog2(RATE_SETTLE + 1);
   localparam int unsigned UPPER_KEEP = GATE_RUN_W - (HALF_NS_W - GATE_RATE_FRAC_W);
 
   // what one sample of the schedule carries down the pipeline
@@ -131,6 +133,9 @@ module lub_gate_port_view
   logic [ADM_W-1:0] margin_q;
   logic [ADM_W-1:0] admit_q;
   logic longest_kept_q;
+  logic [GATE_RATE_W-1:0] rate_prev_q;
+  logic [RATE_SETTLE_W-1:0] rate_settle_q;
+  logic rate_settling;
 
   // gate states now
   always_comb begin
@@ -316,6 +321,24 @@ module lub_gate_port_view
     end
   end
 
+  // A new rate reaches the products, the stored runs and the margin in different cycles, so the
+  // rooms read 0 until every stage holds bytes of one rate.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_prev_q   <= '0;
+      rate_settle_q <= '0;
+    end else begin
+      rate_prev_q <= rate_i;
+      if (rate_i != rate_prev_q) begin
+        rate_settle_q <= RATE_SETTLE_W'(RATE_SETTLE);
+      end else if (rate_settle_q != '0) begin
+        rate_settle_q <= rate_settle_q - 1'b1;
+      end
+    end
+  end
+
+  assign rate_settling = rate_i != rate_prev_q || rate_settle_q != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       view_o <= gate_view_open();
@@ -327,12 +350,13 @@ module lub_gate_port_view
       for (int g = 0; g < int'(NUM_PRIOS); g++) begin
         logic [GATE_BYTES_W-1:0] room;
         logic relief;
-        room = (open_now[g] && sample4_q.open[g]) ? take_off(room_q[g], admit_q) : '0;
+        room = (open_now[g] && sample4_q.open[g] && !rate_settling) ?
+            take_off(room_q[g], admit_q) : '0;
         // The stored hold states are those of every cycle after the first, which starts with hold
         // clear, so the first cycle of a list gives no relief.
         relief = open_now[g] && sample4_q.open[g] && sample4_q.running && !sample4_q.frozen
             && !sample4_q.first_cycle
-            && sample4_q.ok && !sample4_q.pending && !sample4_q.restart
+            && sample4_q.ok && !sample4_q.pending && !sample4_q.restart && !rate_settling
             && sample4_q.close_hold[g]
             && sample4_q.relief_run[g] != '0;
         if (!enable_i) begin
@@ -349,7 +373,8 @@ module lub_gate_port_view
           view_o.longest[g] <= '1;
         end else begin
           view_o.room[g] <= room;
-          view_o.until_open[g] <= open_now[g] ? room : take_off(until_q[g], admit_q);
+          view_o.until_open[g] <= (open_now[g] || rate_settling) ? room :
+              take_off(until_q[g], admit_q);
           view_o.relief[g] <= relief;
           view_o.relief_room[g] <= relief ? take_off(
               sample4_q.relief_run[g], ADM_W'(allowance_i)
