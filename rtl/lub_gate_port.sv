@@ -248,14 +248,15 @@ module lub_gate_port
   assign cut_over = 7'(-cut_lo_q[HALF_W-1:0]);
 
   // The distance to the cut is a cycle ahead of the schedule registers, which hold the result of
-  // the move made with it. The view takes both of the same time.
+  // the move made with it. The view takes both of the same time. In the cycle of a step the
+  // distance is from the new tod to a cut made before the step, so it is not passed on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_aligned_q       <= '0;
       cut_aligned_ready_q <= 1'b0;
     end else begin
       cut_aligned_q       <= cut_left;
-      cut_aligned_ready_q <= cut_ready && !take;
+      cut_aligned_ready_q <= cut_ready && !take && !step_i;
     end
   end
 
