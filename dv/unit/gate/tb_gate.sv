@@ -1653,7 +1653,7 @@ module tb_gate
       model[p].cfg.overhead = WIRE_OVERHEAD_RESET;
       model[p].cfg_old.overhead = WIRE_OVERHEAD_RESET;
     end
-    if (!$value$plusargs("TEST=%s", name)) name = "gate_regs";
+    if (!$value$plusargs("TEST=%s", name)) name = "gate_unit_regs";
     void'($value$plusargs("TRACE_PORT=%d", trace_port));
     void'($value$plusargs("LAG=%d", lag));
     void'($value$plusargs("TRACE_GATE=%d", trace_gate));
@@ -1670,20 +1670,20 @@ module tb_gate
     end
 
     case (name)
-      "gate_regs": test_regs();
-      "gate_run": test_run();
-      "gate_cut": test_cut();
-      "gate_change_future": test_change_future();
-      "gate_change_past": test_change_past();
-      "gate_change_refused": test_change_refused();
-      "gate_step_back": test_step_back();
-      "gate_step_forward": test_step_forward();
-      "gate_hold": test_hold();
-      "gate_relief": test_relief();
-      "gate_rate": test_rate();
-      "gate_overruns": test_overruns();
-      "gate_all_ports": test_all_ports();
-      "gate_reset": test_reset();
+      "gate_unit_regs": test_regs();
+      "gate_unit_run": test_run();
+      "gate_unit_cut": test_cut();
+      "gate_unit_change_future": test_change_future();
+      "gate_unit_change_past": test_change_past();
+      "gate_unit_change_refused": test_change_refused();
+      "gate_unit_step_back": test_step_back();
+      "gate_unit_step_forward": test_step_forward();
+      "gate_unit_hold": test_hold();
+      "gate_unit_relief": test_relief();
+      "gate_unit_rate": test_rate();
+      "gate_unit_overruns": test_overruns();
+      "gate_unit_all_ports": test_all_ports();
+      "gate_unit_reset": test_reset();
       default: fail("test", $sformatf("unknown test %s", name));
     endcase
     wait_cycles(2 * EVENT_WINDOW + 8);
