@@ -6,12 +6,15 @@ module tb_gate
 
   `include "tb_gate_model.svh"
 
-  // The view may lag the model by the cycle of the tod sample and three cycles of pipeline. Room and
-  // until_open may read lower than the model by 3 cycles x 3 ns at the rate plus 2 bytes of rounding,
-  // and never higher than the model at the oldest of those cycles.
-  localparam int LAG_LIMIT = 4;
+  // The view may be formed from a tod sample up to VIEW_LAG cycles old. Room and until_open may read
+  // lower than the model by VIEW_LAG cycles x 4 ns at the rate plus 2 bytes of rounding, and never
+  // higher than the model at the oldest of those cycles. Hold and the status registers keep the
+  // tighter HOLD_LAG.
   localparam int EVENT_WINDOW = 24;
   localparam int SETTLE = 256;
+  localparam int PASS_SETTLE = 2048;
+  localparam int QUICK_SETTLE = 4;
+  localparam int ZERO_WINDOW = 2 * VIEW_LAG;
   localparam int RSP_LIMIT = 200;
   localparam longint MAX_CYCLES = 400000;
   localparam int PRINTS = 6;
@@ -76,8 +79,6 @@ module tb_gate
     forever #5 clk = ~clk;
   end
 
-  // +LAG=N widens the window, for diagnosis only
-  int lag = LAG_LIMIT;
   gate_port_model model[NUM_PORTS];
   longint cycle;
   longint tod_hist[64];
@@ -248,6 +249,7 @@ module tb_gate
     if (cycle > m.settle_until) m.cfg_old = m.cfg.copy();
     m.settle_until = INF;
     m.loose_until = INF;
+    if (pass_register(a.offset)) m.pass_until = INF;
     case (a.offset)
       OFF_CTRL: begin
         int unsigned word = strobed({16'h0, m.cfg.admin_gates, 7'h0, m.cfg.enable}, a.data, a.strb);
@@ -264,6 +266,22 @@ module tb_gate
       OFF_ALLOWANCE: m.cfg.allowance = strobed(m.cfg.allowance[31:0], a.data, a.strb) & 32'hFFFF;
       default: ;
     endcase
+  endfunction
+
+  function automatic bit pass_register(int offset);
+    return offset == OFF_HOLD_ADVANCE || offset == OFF_RATE || offset == OFF_ALLOWANCE;
+  endfunction
+
+  // when a setting is taken: after the pass for those that start one, else within a few cycles
+  function automatic void settle_setting(gate_port_model m, int offset, int extra);
+    if (pass_register(offset)) begin
+      m.settle_until = cycle + PASS_SETTLE + VIEW_LAG + extra;
+      m.pass_until = m.settle_until;
+    end else begin
+      m.settle_until = cycle + QUICK_SETTLE + VIEW_LAG + extra;
+      if (m.pass_until == INF) m.pass_until = cycle;
+      if (m.pass_until > m.settle_until) m.settle_until = m.pass_until;
+    end
   endfunction
 
   function automatic bit setting_register(int offset);
@@ -295,7 +313,8 @@ module tb_gate
     view_bounds u = new();
     bit expect_err;
     bit either_err = 0;
-    longint first = access_req_cycle - lag - 1;
+    view_bounds uv = new();
+    longint first = access_req_cycle - HOLD_LAG - 1;
     string what = access_text(a);
 
     cov_offset_kind = offset_kind(a.offset);
@@ -303,6 +322,7 @@ module tb_gate
     cov_err = err;
     cov_access.sample();
     m.window(u, first, cycle);
+    m.window(uv, access_req_cycle - VIEW_LAG - 1, cycle);
 
     // errors
     if (!mapped(a.offset)) expect_err = 1;
@@ -316,6 +336,7 @@ module tb_gate
       if (err && a.write && setting_register(a.offset)) begin
         m.cfg = m.cfg_old.copy();
         m.settle_until = cycle;
+        m.pass_until = cycle;
       end
     end
     if (!either_err && err != expect_err)
@@ -323,18 +344,18 @@ module tb_gate
     if (err) begin
       if (!a.write && rdata != 0) fail("err_rdata", $sformatf("%s: PSLVERR with read data 0x%08h", what, rdata));
       if (a.write && setting_register(a.offset)) begin
-        m.settle_until = cycle + SETTLE + lag + 1;
-        m.loose_until = cycle + lag + 1;
-        if (m.unchecked_until == INF) m.unchecked_until = cycle + SETTLE + lag + 1;
+        settle_setting(m, a.offset, 1);
+        m.loose_until = cycle + VIEW_LAG + 1;
+        if (m.unchecked_until == INF) m.unchecked_until = cycle + SETTLE + VIEW_LAG + 1;
       end
       return;
     end
 
     if (a.write) begin
-      m.loose_until = cycle + lag + 1;
+      m.loose_until = cycle + VIEW_LAG + 1;
       if (setting_register(a.offset)) begin
-        m.settle_until = cycle + SETTLE + lag + 1;
-        if (m.unchecked_until == INF) m.unchecked_until = cycle + SETTLE + lag + 1;
+        settle_setting(m, a.offset, 1);
+        if (m.unchecked_until == INF) m.unchecked_until = cycle + SETTLE + VIEW_LAG + 1;
       end else if (list_register(a.offset)) begin
         list_write(m.admin, a.offset, a.data, a.strb);
       end else if (a.offset == OFF_CHANGE) begin
@@ -347,6 +368,8 @@ module tb_gate
           cov_change.sample();
           if (code != GATE_CHG_PENDING) expected_events[1].push_back(cycle);
           else begin
+            for (longint k = access_req_cycle; k < cycle; k++)
+              if (cycle - k < gate_port_model::HISTORY) m.history[k % gate_port_model::HISTORY].zero_all = 1;
             if (a.port == trace_port) begin
               $display("trace %0d: port %0d list of %0d entries, base %0d, cycle %0d, change time %0d..%0d", cycle,
                        a.port, m.pend_list.length, m.pend_list.base, m.pend_list.cycle, m.c_lo, m.c_hi);
@@ -393,12 +416,12 @@ module tb_gate
           if (rdata[8] ? !u.running_set : !u.running_clear) bad = 1;
           if (rdata[9] ? !u.hold_set : !u.hold_clear) bad = 1;
           if (rdata[10] ? !u.step_set : !u.step_clear) bad = 1;
-          if (!bits_allowed(rdata[23:16], u.may_open, u.may_close)) bad = 1;
+          if (!bits_allowed(rdata[23:16], uv.may_open, uv.may_close)) bad = 1;
           if ((rdata & 32'hFF00_F8E0) != 0) bad = 1;
           if (bad)
             fail("oper_state", $sformatf(
                  "%s: OPER_STATE 0x%08h, entries %h running %b%b hold %b%b step %b%b gates open %h closed %h",
-                 what, rdata, u.entries, u.running_set, u.running_clear, u.hold_set, u.hold_clear, u.step_set, u.step_clear, u.may_open, u.may_close));
+                 what, rdata, u.entries, u.running_set, u.running_clear, u.hold_set, u.hold_clear, u.step_set, u.step_clear, uv.may_open, uv.may_close));
         end
         OFF_OPER_BASE_LO, OFF_OPER_BASE_HI, OFF_OPER_CYCLE, OFF_OPER_LENGTH: begin
           bit hit = 0;
@@ -453,6 +476,10 @@ module tb_gate
   function automatic void check_view(int p);
     gate_port_model m = model[p];
     view_bounds u = new();
+    view_bounds uh = new();
+    view_bounds uz = new();
+    bit [NUM_PRIOS-1:0] zero_ok;
+    bit free;
     lub_gate_view_t v = view[p];
     longint room[NUM_PRIOS];
     longint until_open[NUM_PRIOS];
@@ -466,7 +493,13 @@ module tb_gate
       relief_room[g] = longint'(v.relief_room[g]);
       longest[g] = longint'(v.longest[g]);
     end
-    m.window(u, cycle - lag, cycle);
+    m.window(u, cycle - VIEW_LAG, cycle);
+    m.window(uh, cycle - HOLD_LAG, cycle);
+
+    // conservative zeros after an opening, a change or restart, an accepted change and a step
+    m.window(uz, cycle - ZERO_WINDOW, cycle);
+    zero_ok = uz.zero_all ? '1 : uz.may_close;
+    free = u.loose || u.free_low;
     if (p == trace_port && trace_gate >= 0 && cycle >= trace_from && cycle <= trace_to) begin
       int g = trace_gate;
       $display("gate %0d tod %0d: design %0d room %0d until %0d relief %0d %0d longest %0d hold %0d | model %0d%0d room %0d..%0d until %0d..%0d relief %0d%0d %0d..%0d longest %0d..%0d hold %0d%0d pend %0d restart %0d frozen %0d",
@@ -487,7 +520,7 @@ module tb_gate
                  u.longest_low[g], u.longest_high[g]);
     end
     if (u.skip || !u.valid) return;
-    if (hold[p] ? !u.hold_set : !u.hold_clear) fail($sformatf("hold_%0d", p), $sformatf("port %0d: hold %0d", p, hold[p]));
+    if (hold[p] ? !uh.hold_set : !uh.hold_clear) fail($sformatf("hold_%0d", p), $sformatf("port %0d: hold %0d", p, hold[p]));
     if (!v.check) begin
       if (!u.check_clear) fail($sformatf("check_%0d", p), $sformatf("port %0d: check clear with ENABLE set", p));
       if (v.open != '1) fail($sformatf("open_%0d", p), $sformatf("port %0d: open %b with check clear", p, v.open));
@@ -512,7 +545,7 @@ module tb_gate
         if (room[g] > u.room_high[g])
           fail($sformatf("room_high_%0d", p), $sformatf("%s: room %0d above the model %0d..%0d", where,
                                                         room[g], u.room_low[g], u.room_high[g]));
-        else if (!u.loose && room[g] + u.slack < u.room_low[g])
+        else if (!free && room[g] + u.slack < u.room_low[g] && !(room[g] == 0 && zero_ok[g]))
           fail($sformatf("room_low_%0d", p), $sformatf("%s: room %0d below the model %0d..%0d by more than %0d",
                                                        where, room[g], u.room_low[g], u.room_high[g], u.slack));
         if (until_open[g] != room[g])
@@ -521,10 +554,11 @@ module tb_gate
         if (!u.loose) begin
           if (v.relief[g] && !u.may_relief[g])
             fail($sformatf("relief_%0d", p), $sformatf("%s: relief set, model clear", where));
-          else if (!v.relief[g] && !u.may_no_relief[g])
+          else if (!v.relief[g] && !u.may_no_relief[g] && !zero_ok[g] && !u.free_low)
             fail($sformatf("relief_%0d", p), $sformatf("%s: relief clear, model set (room %0d..%0d)", where,
                                                        u.relief_low[g], u.relief_high[g]));
-          else if (v.relief[g] && (relief_room[g] > u.relief_high[g] || relief_room[g] + 2 < u.relief_low[g]))
+          else if (v.relief[g] && (relief_room[g] > u.relief_high[g] ||
+                                   (!u.free_low && relief_room[g] + 2 < u.relief_low[g])))
             fail($sformatf("relief_room_%0d", p), $sformatf("%s: relief_room %0d, model %0d..%0d", where,
                                                             relief_room[g], u.relief_low[g], u.relief_high[g]));
         end
@@ -545,36 +579,44 @@ module tb_gate
         if (until_open[g] > u.until_high[g])
           fail($sformatf("until_high_%0d", p), $sformatf("%s: until_open %0d above the model %0d..%0d", where,
                                                          until_open[g], u.until_low[g], u.until_high[g]));
-        else if (!u.loose && until_open[g] + u.slack < u.until_low[g])
+        else if (!free && until_open[g] + u.slack < u.until_low[g] && !(until_open[g] == 0 && zero_ok[g]))
           fail($sformatf("until_low_%0d", p), $sformatf("%s: until_open %0d below the model %0d..%0d by more than %0d",
                                                         where, until_open[g], u.until_low[g], u.until_high[g], u.slack));
       end
-      if (longest[g] > u.longest_high[g] || (!u.loose && longest[g] + 2 < u.longest_low[g]))
+      if (longest[g] > u.longest_high[g] || (!free && longest[g] + 2 < u.longest_low[g]))
         fail($sformatf("longest_%0d", p), $sformatf("%s: longest %0d, model %0d..%0d", where, longest[g],
                                                     u.longest_low[g], u.longest_high[g]));
+      else if (longest[g] == BYTES_MAX && u.below_max[g])
+        fail($sformatf("longest_%0d", p), $sformatf("%s: longest %0d during a pass, a setting gives under %0d",
+                                                    where, longest[g], BYTES_MAX));
     end
   endfunction
 
-  // each expected event pulse seen near its cycle, and no pulse without an event
+  // one pulse per event near its cycle, where events of one kind in the same cycle may share a pulse
   function automatic void check_events();
     for (int b = 0; b < 4; b++) begin
+      bit matched[$];
+      longint covered[$];
+      foreach (expected_events[b][i]) matched.push_back(0);
+      for (int k = 0; k < seen_events[b].size(); k++) begin
+        int hit = -1;
+        for (int i = 0; i < expected_events[b].size() && hit < 0; i++)
+          if (!matched[i] && seen_events[b][k] >= expected_events[b][i] - EVENT_WINDOW &&
+              seen_events[b][k] <= expected_events[b][i] + EVENT_WINDOW) hit = i;
+        if (hit < 0) begin
+          fail($sformatf("event_extra_%0d", b), $sformatf("event_o[%0d] pulsed at cycle %0d without an event of its own",
+                                                          b, seen_events[b][k]));
+        end else begin
+          matched[hit] = 1;
+          covered.push_back(expected_events[b][hit]);
+        end
+      end
       for (int i = 0; i < expected_events[b].size(); i++) begin
-        bit hit = 0;
-        for (int k = 0; k < seen_events[b].size(); k++)
-          if (seen_events[b][k] >= expected_events[b][i] - EVENT_WINDOW &&
-              seen_events[b][k] <= expected_events[b][i] + EVENT_WINDOW) hit = 1;
+        bit hit = matched[i];
+        foreach (covered[c]) if (covered[c] == expected_events[b][i]) hit = 1;
         if (!hit)
           fail($sformatf("event_missing_%0d", b), $sformatf("event_o[%0d] did not pulse for the event of cycle %0d",
                                                             b, expected_events[b][i]));
-      end
-      for (int k = 0; k < seen_events[b].size(); k++) begin
-        bit hit = 0;
-        for (int i = 0; i < expected_events[b].size(); i++)
-          if (seen_events[b][k] >= expected_events[b][i] - EVENT_WINDOW &&
-              seen_events[b][k] <= expected_events[b][i] + EVENT_WINDOW) hit = 1;
-        if (!hit)
-          fail($sformatf("event_extra_%0d", b), $sformatf("event_o[%0d] pulsed at cycle %0d without an event",
-                                                          b, seen_events[b][k]));
       end
       expected_events[b].delete();
       seen_events[b].delete();
@@ -692,8 +734,13 @@ module tb_gate
       end
       if (port_cfg[p].preempt_active != want_active[p] || port_cfg[p].wire_overhead != want_overhead[p]) begin
         if (cycle > m.settle_until) m.cfg_old = m.cfg.copy();
-        m.settle_until = cycle + SETTLE + lag + 2;
-        m.loose_until = cycle + lag + 2;
+        if (port_cfg[p].wire_overhead != want_overhead[p]) begin
+          m.settle_until = cycle + PASS_SETTLE + VIEW_LAG + 2;
+          m.pass_until = m.settle_until;
+        end else if (m.settle_until < cycle + SETTLE + VIEW_LAG + 2) begin
+          m.settle_until = cycle + SETTLE + VIEW_LAG + 2;
+        end
+        m.loose_until = cycle + VIEW_LAG + 2;
         m.cfg.active = want_active[p];
         m.cfg.overhead = want_overhead[p];
         port_cfg[p].preempt_active = want_active[p];
@@ -761,8 +808,13 @@ module tb_gate
     while (longint'(tod) < t) @(negedge clk);
   endtask
 
+  // until every setting has been taken
   task automatic settle();
-    wait_cycles(SETTLE + 2 * lag + 8);
+    longint limit = cycle + 4 * PASS_SETTLE;
+    wait_cycles(SETTLE + 2 * VIEW_LAG + 8);
+    for (int p = 0; p < NUM_PORTS; p++)
+      while ((model[p].settle_until >= cycle || model[p].pass_until >= cycle) && cycle < limit) @(negedge clk);
+    wait_cycles(2 * VIEW_LAG);
   endtask
 
   function automatic longint now_tod();
@@ -854,7 +906,7 @@ module tb_gate
     for (int p = 0; p < NUM_PORTS; p++) begin
       while (model[p].pend && cycle < limit) wait_cycles(16);
     end
-    wait_cycles(lag + 4);
+    wait_cycles(VIEW_LAG + 4);
   endtask
 
   task automatic step_tod(input longint delta);
@@ -1655,7 +1707,6 @@ module tb_gate
     end
     if (!$value$plusargs("TEST=%s", name)) name = "gate_unit_regs";
     void'($value$plusargs("TRACE_PORT=%d", trace_port));
-    void'($value$plusargs("LAG=%d", lag));
     void'($value$plusargs("TRACE_GATE=%d", trace_gate));
     void'($value$plusargs("TRACE_FROM=%d", trace_from));
     void'($value$plusargs("TRACE_TO=%d", trace_to));

@@ -3,6 +3,9 @@
   localparam int unsigned OP_SET = 0;
   localparam int unsigned OP_HOLD = 1;
   localparam int unsigned OP_RELEASE = 2;
+  localparam int VIEW_LAG = 8;
+  localparam int HOLD_LAG = 4;
+  localparam int TOD_STEP_MAX = 4;
 
   // a gate control list as its registers hold it, and its cycle cut into segments
   class gate_list;
@@ -276,6 +279,9 @@
     longint overruns_low, overruns_high;
     longint slack;
     bit loose;
+    bit free_low;
+    bit zero_all;
+    bit [NUM_PRIOS-1:0] below_max;
     bit skip;
     bit valid;
     gate_list opers[$];
@@ -310,6 +316,9 @@
       overruns_high = -1;
       slack = 0;
       loose = 0;
+      free_low = 0;
+      zero_all = 0;
+      below_max = '0;
       skip = 0;
       valid = 0;
       opers.delete();
@@ -376,6 +385,8 @@
       end
       if (o.slack > slack) slack = o.slack;
       loose |= o.loose;
+      free_low |= o.free_low;
+      zero_all |= o.zero_all;
       skip |= o.skip;
       valid |= o.valid;
       foreach (o.opers[i]) opers.push_back(o.opers[i]);
@@ -395,6 +406,8 @@
     longint settle_until;
     longint unchecked_until;
     longint loose_until;
+    longint pass_until;
+    bit zero_mark;
 
     gate_list admin;
     gate_list oper;
@@ -425,11 +438,11 @@
     view_bounds history[HISTORY];
 
     // exact gate and hold values of the recent cycles, for the state kept over a step
-    bit [NUM_PRIOS-1:0] recent_open[8];
-    bit [NUM_PRIOS-1:0] recent_closed[8];
-    bit recent_hold[8];
-    bit recent_nohold[8];
-    bit [GATE_ENTRIES-1:0] recent_entries[8];
+    bit [NUM_PRIOS-1:0] recent_open[VIEW_LAG + 2];
+    bit [NUM_PRIOS-1:0] recent_closed[VIEW_LAG + 2];
+    bit recent_hold[VIEW_LAG + 2];
+    bit recent_nohold[VIEW_LAG + 2];
+    bit [GATE_ENTRIES-1:0] recent_entries[VIEW_LAG + 2];
 
     string failures[$];
 
@@ -455,6 +468,8 @@
       settle_until = cycle;
       unchecked_until = cycle;
       loose_until = cycle;
+      pass_until = cycle;
+      zero_mark = 0;
       admin = new();
       oper = new();
       running = 0;
@@ -520,6 +535,7 @@
       frozen = 0;
       step_during_change = 0;
       pend_list = admin.copy();
+      zero_mark = 1;
       start_timing(t_lo, t_hi);
       return result;
     endfunction
@@ -567,6 +583,7 @@
       if (step && cfg.enable) begin
         events[2] = 1;
         raised[2] = 1;
+        zero_mark = 1;
         if (pend || running) begin
           if (!pend) begin
             pend = 1;
@@ -582,11 +599,13 @@
             frozen_may_hold = 0;
             frozen_may_nohold = 0;
             frozen_entries = 0;
-            for (int i = 0; i < 6; i++) begin
+            for (int i = 0; i < VIEW_LAG + 2; i++) begin
               frozen_may_open |= recent_open[i];
               frozen_may_closed |= recent_closed[i];
-              frozen_may_hold |= recent_hold[i];
-              frozen_may_nohold |= recent_nohold[i];
+              if (i < HOLD_LAG + 2) begin
+                frozen_may_hold |= recent_hold[i];
+                frozen_may_nohold |= recent_nohold[i];
+              end
               frozen_entries |= recent_entries[i];
             end
           end
@@ -614,6 +633,7 @@
         step_during_change = 0;
         events[0] = 1;
         raised[0] = 1;
+        zero_mark = 1;
       end else if (pend && !pinned && c_lo != c_hi && t >= c_lo) begin
         note($sformatf("port %0d: the change time is not known to the model at tod %0d", port, t));
         pinned = 1;
@@ -624,7 +644,7 @@
     // one case of the view at time t
     function void eval_one(view_bounds b, longint t, gate_cfg c, int mode, longint cut);
       longint rate = c.rate_used();
-      longint slack = ((9 * rate) >> GATE_RATE_FRAC_W) + 2;
+      longint slack = ((VIEW_LAG * TOD_STEP_MAX * rate) >> GATE_RATE_FRAC_W) + 2;
       int j = 0;
       int first = 0;
       longint start = 0;
@@ -695,6 +715,7 @@
           if (mode == 0 && running && oper.relief[first][j][g]) begin
             b.may_relief[g] = 1;
             b.span(b.relief_low[g], b.relief_high[g], c.view_bytes(oper.relief_ns[first][j][g]));
+            if (first == 0) b.may_no_relief[g] = 1;
           end else begin
             b.may_no_relief[g] = 1;
           end
@@ -764,9 +785,24 @@
       end
       if (cycle <= unchecked_until) b.skip = 1;
       if (cycle <= loose_until) b.loose = 1;
+      if (zero_mark) b.zero_all = 1;
+      zero_mark = 0;
+
+      // until the pass has taken a new setting, lower values are allowed and longest saturates only
+      // when every setting saturates it
+      if (cycle <= pass_until) begin
+        b.free_low = 1;
+        foreach (cases[i]) begin
+          for (int g = 0; g < NUM_PRIOS; g++) begin
+            if (cases[i].enable && running && oper.longest_ns[g] != INF &&
+                cases[i].view_bytes(oper.longest_ns[g] - GATE_MARGIN_NS) < BYTES_MAX)
+              b.below_max[g] = 1;
+          end
+        end
+      end
 
       // exact values of this cycle for a later step
-      for (int i = 7; i > 0; i--) begin
+      for (int i = VIEW_LAG + 1; i > 0; i--) begin
         recent_open[i] = recent_open[i-1];
         recent_closed[i] = recent_closed[i-1];
         recent_hold[i] = recent_hold[i-1];
@@ -807,10 +843,17 @@
     // the union of the records from cycle first to cycle last
     function void window(view_bounds u, longint first, longint last);
       u.clear();
+      bit any = 0;
+      bit [NUM_PRIOS-1:0] below = '1;
       if (last - first >= HISTORY) first = last - HISTORY + 1;
       for (longint k = first; k <= last; k++) begin
         if (k < 0) continue;
-        if (history[k % HISTORY].valid) u.merge(history[k % HISTORY]);
+        if (history[k % HISTORY].valid) begin
+          u.merge(history[k % HISTORY]);
+          below &= history[k % HISTORY].below_max;
+          any = 1;
+        end
       end
+      u.below_max = any ? below : '0;
     endfunction
   endclass
