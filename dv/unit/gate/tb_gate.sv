@@ -595,29 +595,36 @@ module tb_gate
   // one pulse per event near its cycle, where events of one kind in the same cycle may share a pulse
   function automatic void check_events();
     for (int b = 0; b < 4; b++) begin
-      bit matched[$];
-      longint covered[$];
-      foreach (expected_events[b][i]) matched.push_back(0);
-      for (int k = 0; k < seen_events[b].size(); k++) begin
-        int hit = -1;
-        for (int i = 0; i < expected_events[b].size() && hit < 0; i++)
-          if (!matched[i] && seen_events[b][k] >= expected_events[b][i] - EVENT_WINDOW &&
-              seen_events[b][k] <= expected_events[b][i] + EVENT_WINDOW) hit = i;
-        if (hit < 0) begin
-          fail($sformatf("event_extra_%0d", b), $sformatf("event_o[%0d] pulsed at cycle %0d without an event of its own",
-                                                          b, seen_events[b][k]));
-        end else begin
-          matched[hit] = 1;
-          covered.push_back(expected_events[b][hit]);
+      longint group_cycle[$];
+      int group_events[$];
+      int group_pulses[$];
+      foreach (expected_events[b][i]) begin
+        int n = group_cycle.size();
+        if (n > 0 && group_cycle[n-1] == expected_events[b][i]) group_events[n-1]++;
+        else begin
+          group_cycle.push_back(expected_events[b][i]);
+          group_events.push_back(1);
+          group_pulses.push_back(0);
         end
       end
-      for (int i = 0; i < expected_events[b].size(); i++) begin
-        bit hit = matched[i];
-        foreach (covered[c]) if (covered[c] == expected_events[b][i]) hit = 1;
-        if (!hit)
-          fail($sformatf("event_missing_%0d", b), $sformatf("event_o[%0d] did not pulse for the event of cycle %0d",
-                                                            b, expected_events[b][i]));
+
+      // each pulse to the earliest group near it without a pulse, else to one with an event left
+      for (int k = 0; k < seen_events[b].size(); k++) begin
+        int hit = -1;
+        for (int pass = 0; pass < 2 && hit < 0; pass++)
+          for (int i = 0; i < group_cycle.size() && hit < 0; i++)
+            if (seen_events[b][k] >= group_cycle[i] - EVENT_WINDOW && seen_events[b][k] <= group_cycle[i] + EVENT_WINDOW &&
+                (pass == 0 ? group_pulses[i] == 0 : group_pulses[i] < group_events[i]))
+              hit = i;
+        if (hit < 0)
+          fail($sformatf("event_extra_%0d", b), $sformatf("event_o[%0d] pulsed at cycle %0d without an event of its own",
+                                                          b, seen_events[b][k]));
+        else group_pulses[hit]++;
       end
+      foreach (group_cycle[i])
+        if (group_pulses[i] == 0)
+          fail($sformatf("event_missing_%0d", b), $sformatf("event_o[%0d] did not pulse for the %0d events of cycle %0d",
+                                                            b, group_events[i], group_cycle[i]));
       expected_events[b].delete();
       seen_events[b].delete();
     end
