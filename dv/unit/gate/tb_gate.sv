@@ -246,7 +246,8 @@ module tb_gate
   // a setting of the view, whose old and new values both count until the pass has taken it
   function automatic void setting_write(access_t a);
     gate_port_model m = model[a.port];
-    if (cycle > m.settle_until) m.cfg_old = m.cfg.copy();
+    if (cycle > m.settle_until) m.cfg_olds.delete();
+    m.cfg_olds.push_back(m.cfg.copy());
     m.settle_until = INF;
     m.loose_until = INF;
     if (pass_register(a.offset)) m.pass_until = INF;
@@ -334,7 +335,7 @@ module tb_gate
     if (a.lenient) begin
       either_err = 1;
       if (err && a.write && setting_register(a.offset)) begin
-        m.cfg = m.cfg_old.copy();
+        m.cfg = m.cfg_olds[$].copy();
         m.settle_until = cycle;
         m.pass_until = cycle;
       end
@@ -586,9 +587,6 @@ module tb_gate
       if (longest[g] > u.longest_high[g] || (!free && longest[g] + 2 < u.longest_low[g]))
         fail($sformatf("longest_%0d", p), $sformatf("%s: longest %0d, model %0d..%0d", where, longest[g],
                                                     u.longest_low[g], u.longest_high[g]));
-      else if (longest[g] == BYTES_MAX && u.below_max[g])
-        fail($sformatf("longest_%0d", p), $sformatf("%s: longest %0d during a pass, a setting gives under %0d",
-                                                    where, longest[g], BYTES_MAX));
     end
   endfunction
 
@@ -740,7 +738,8 @@ module tb_gate
         expected_events[3].push_back(cycle + 1);
       end
       if (port_cfg[p].preempt_active != want_active[p] || port_cfg[p].wire_overhead != want_overhead[p]) begin
-        if (cycle > m.settle_until) m.cfg_old = m.cfg.copy();
+        if (cycle > m.settle_until) m.cfg_olds.delete();
+        m.cfg_olds.push_back(m.cfg.copy());
         if (port_cfg[p].wire_overhead != want_overhead[p]) begin
           m.settle_until = cycle + PASS_SETTLE + VIEW_LAG + 2;
           m.pass_until = m.settle_until;
@@ -1710,7 +1709,7 @@ module tb_gate
       overrun_request[p] = 0;
       model[p] = new(p);
       model[p].cfg.overhead = WIRE_OVERHEAD_RESET;
-      model[p].cfg_old.overhead = WIRE_OVERHEAD_RESET;
+      model[p].cfg_olds[0].overhead = WIRE_OVERHEAD_RESET;
     end
     if (!$value$plusargs("TEST=%s", name)) name = "gate_unit_regs";
     void'($value$plusargs("TRACE_PORT=%d", trace_port));

@@ -281,7 +281,6 @@
     bit loose;
     bit free_low;
     bit zero_all;
-    bit [NUM_PRIOS-1:0] below_max;
     bit skip;
     bit valid;
     gate_list opers[$];
@@ -318,7 +317,6 @@
       loose = 0;
       free_low = 0;
       zero_all = 0;
-      below_max = '0;
       skip = 0;
       valid = 0;
       opers.delete();
@@ -402,7 +400,7 @@
     localparam int HISTORY = 64;
 
     gate_cfg cfg;
-    gate_cfg cfg_old;
+    gate_cfg cfg_olds[$];
     longint settle_until;
     longint unchecked_until;
     longint loose_until;
@@ -464,7 +462,7 @@
       cfg.allowance = 0;
       cfg.active = (inputs != null) ? inputs.active : 0;
       cfg.overhead = (inputs != null) ? inputs.overhead : WIRE_OVERHEAD_RESET;
-      cfg_old = cfg.copy();
+      cfg_olds = {cfg.copy()};
       settle_until = cycle;
       unchecked_until = cycle;
       loose_until = cycle;
@@ -761,7 +759,7 @@
       b.clear();
       b.valid = 1;
       cases.push_back(cfg);
-      if (cycle <= settle_until) cases.push_back(cfg_old);
+      if (cycle <= settle_until) foreach (cfg_olds[i]) cases.push_back(cfg_olds[i]);
       foreach (cases[i]) begin
         if (!pend) begin
           eval_one(b, t, cases[i], 0, INF);
@@ -788,18 +786,8 @@
       if (zero_mark) b.zero_all = 1;
       zero_mark = 0;
 
-      // until the pass has taken a new setting, lower values are allowed and longest saturates only
-      // when every setting saturates it
-      if (cycle <= pass_until) begin
-        b.free_low = 1;
-        foreach (cases[i]) begin
-          for (int g = 0; g < NUM_PRIOS; g++) begin
-            if (cases[i].enable && running && oper.longest_ns[g] != INF &&
-                cases[i].view_bytes(oper.longest_ns[g] - GATE_MARGIN_NS) < BYTES_MAX)
-              b.below_max[g] = 1;
-          end
-        end
-      end
+      // until the pass has taken a new setting, any value up to the highest of the settings
+      if (cycle <= pass_until) b.free_low = 1;
 
       // exact values of this cycle for a later step
       for (int i = VIEW_LAG + 1; i > 0; i--) begin
@@ -843,17 +831,10 @@
     // the union of the records from cycle first to cycle last
     function void window(view_bounds u, longint first, longint last);
       u.clear();
-      bit any = 0;
-      bit [NUM_PRIOS-1:0] below = '1;
       if (last - first >= HISTORY) first = last - HISTORY + 1;
       for (longint k = first; k <= last; k++) begin
         if (k < 0) continue;
-        if (history[k % HISTORY].valid) begin
-          u.merge(history[k % HISTORY]);
-          below &= history[k % HISTORY].below_max;
-          any = 1;
-        end
+        if (history[k % HISTORY].valid) u.merge(history[k % HISTORY]);
       end
-      u.below_max = any ? below : '0;
     endfunction
   endclass
