@@ -9,7 +9,10 @@ module tb_gate
   // The view may be formed from a tod sample up to VIEW_LAG cycles old. Room and until_open may read
   // lower than the model by VIEW_LAG cycles x 4 ns at the rate plus 2 bytes of rounding, and never
   // higher than the model at the oldest of those cycles. Hold and the status registers keep the
-  // tighter HOLD_LAG.
+  // tighter HOLD_LAG. Room, until_open and relief may read 0 for ZERO_WINDOW cycles (the lag and 8
+  // cycles) after a gate opens, a change or restart takes effect, a change is accepted or a step is
+  // seen. Until the pass has taken RATE, ALLOWANCE, HOLD_ADVANCE or WIRE_OVERHEAD, the view is only
+  // bounded above, by the highest of the old and new settings.
   localparam int EVENT_WINDOW = 24;
   localparam int SETTLE = 256;
   localparam int PASS_SETTLE = 2048;
