@@ -402,7 +402,7 @@ A list runs in cycles. Once a change has taken effect at time C, its cycles star
    E_i     = min(S_i + D_i, S + T)      for i < n-1
    E_(n-1) = S + T
 
-An entry with S_i >= S + T does not run in that cycle. Intervals that add up to more than T are therefore cut at the end of the cycle, and when they add up to less, the gates of the last entry stay until the end of the cycle. From S_i to E_i the gate states are G_i. A gate takes its new state in the first core cycle in which the sampled ``tod_i`` is at or past the start of the new entry, or up to 3 cycles later. The gate check does not rely on that delay, because it counts its bytes from the times of the list.
+An entry with S_i >= S + T does not run in that cycle. Intervals that add up to more than T are therefore cut at the end of the cycle, and when they add up to less, the gates of the last entry stay until the end of the cycle. From S_i to E_i the gate states are G_i. A gate takes its new state in the first core cycle in which the sampled ``tod_i`` is at or past the start of the new entry, or up to 8 cycles later. The gate check does not rely on that delay, because it counts its bytes from the times of the list.
 
 The open run of a gate is the time from when it opens to when it next closes. A run of a gate that is open both at the end of a cycle and in entry 0 goes on into the next cycle.
 
@@ -449,6 +449,8 @@ Gate check
 ~~~~~~~~~~
 
 The transmit unit checks the frame at the head of each queue's selected-frame FIFO in each cycle against the gate of the queue's priority. The quantities below are formed per gate g from the true times of the list, in bytes at the port's RATE. Each saturates at 65,535 and is never below 0. The margin is the bytes of 32 ns at RATE, which covers the pipeline that forms them.
+
+The quantities are formed from a sample of ``tod_i`` up to 8 cycles old, and the margin covers that age while ``tod_i`` advances by at most 4 ns a cycle. room, until open and relief may read 0 for up to 8 cycles after a gate opens, after a change or restart takes effect, after a CONFIG_CHANGE is accepted and after a time step, and for 12 cycles after a RATE write. Relief is not given in the first cycle of a list after a change or restart. These zeros only make the check stricter.
 
 .. list-table::
    :header-rows: 1

@@ -719,57 +719,36 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - The later work of the requirements after the time-aware gates is not built: eCPRI sequence-gap detection per flow, SECDED on the link RAM and the buffer, and cut-through for lossless frames toward faster ports.
      - It follows one feature at a time.
+   * - gate_unit_change_refused
+     - The room of an open gate reads 0 where the unit model allows none, port 6 gate 1 at cycle 22,664 (the model gives 21,496 to 21,712 bytes), outside the conservative zeros that the specification allows.
+     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+   * - gate_unit_change_past
+     - The room of an open gate reads 0 where the unit model allows none, port 4 gates 0 and 1 at cycle 1,085 (the model gives 21,525 to 26,356), outside the conservative zeros that the specification allows.
+     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+   * - gate_unit_step_forward
+     - The room of an open gate reads 0 where the unit model allows none, port 3 gates 0 and 1 at cycle 1,088 (the model gives 21,518 to 31,012), outside the conservative zeros that the specification allows.
+     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+   * - gate_unit_step_back
+     - The room of an open gate reads 0 where the unit model allows none, port 3 gates 0 and 1 at cycle 1,088 (the model gives 21,506 to 30,993), outside the conservative zeros that the specification allows.
+     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+   * - gate_unit_rate
+     - The room of an open gate reads 0 where the unit model allows none, port 0 gates 4 and 5 at cycle 18,765 (the model gives 9,414 to 9,452), outside the conservative zeros that the specification allows.
+     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+   * - gate_unit_reset
+     - The room of an open gate reads 0 where the unit model allows none, port 0 gates 0 and 1 at cycle 2,885 (the model gives 17,798 to 19,796), outside the conservative zeros that the specification allows.
+     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+   * - gate_unit_all_ports
+     - The room of an open gate reads 0 where the unit model allows none, port 0 gates 0 and 1 at cycle 2,948 (the model gives 21,971 to 30,887), outside the conservative zeros that the specification allows.
+     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+   * - gate_unit_all_ports_seed14
+     - The room of an open gate reads 0 where the unit model allows none, port 0 gates 2 and 4 at cycle 2,948 (the model gives 21,668 to 27,878), outside the conservative zeros that the specification allows.
+     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
    * - gate_windows_full_load
      - With a control window of priority 7 on every port and every port at 85 % load, the design drops lossless frames that the reference model takes as surely admitted (frames 1603 and 2214 at seed 202, IRQ_STATUS.LOSSLESS_DROP set), and the watchdog ends the run.
      - Not traced to the design or the testbench yet. Admission is not changed by the gates, and the test passed on an earlier revision of the gate unit with another random stream.
    * - formal_gate_hold
      - When the time of day advances by more than 8 ns a cycle, hold rises one cycle later than the sample cycle plus three cycles of pipeline after its instant (seed 72: 223 late rises of 280). At 2 to 3 ns a cycle it rises on time or up to 8 ns early.
      - The unit compares the time of day 8 ns ahead of the rise to cover its pipeline at the core clock, which is too little for larger advances. The bounded proof of hold on lub_gate is not made, because the unit has no reduced size.
-   * - gate_unit_regs
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_run
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_cut
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_change_future
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_change_past
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_change_refused
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_step_back
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_step_forward
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_hold
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_relief
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_rate
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_overruns
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_all_ports
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_all_ports_seed14
-     - Fails against the model of its testbench.
-     - See the cases below.
-   * - gate_unit_reset
-     - Fails against the model of its testbench.
-     - See the cases below.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented. Cells are still written into that bank at that rate, so ingress slows and does not stop, and free cells return to the other banks as egress reads them. The allocator unit tests leave the last free cells in one bank, and no top-level test does.
