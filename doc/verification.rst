@@ -721,28 +721,28 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - It follows one feature at a time.
    * - gate_unit_change_refused
      - The room of an open gate reads 0 where the unit model allows none, port 6 gate 1 at cycle 22,664 (the model gives 21,496 to 21,712 bytes), outside the conservative zeros that the specification allows.
-     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+     - Room and until open read 0 for two cycles when the change time of a change or restart becomes known, 55 to 85 cycles after the request or step, where the specification allows no zero. A room of 0 only holds frames back and never lets one overrun. Not yet fixed in lub_gate.
    * - gate_unit_change_past
      - The room of an open gate reads 0 where the unit model allows none, port 4 gates 0 and 1 at cycle 1,085 (the model gives 21,525 to 26,356), outside the conservative zeros that the specification allows.
-     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+     - Room and until open read 0 for two cycles when the change time of a change or restart becomes known, 55 to 85 cycles after the request or step, where the specification allows no zero. A room of 0 only holds frames back and never lets one overrun. Not yet fixed in lub_gate.
    * - gate_unit_step_forward
      - The room of an open gate reads 0 where the unit model allows none, port 3 gates 0 and 1 at cycle 1,088 (the model gives 21,518 to 31,012), outside the conservative zeros that the specification allows.
-     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+     - Room and until open read 0 for two cycles when the change time of a change or restart becomes known, 55 to 85 cycles after the request or step, where the specification allows no zero. A room of 0 only holds frames back and never lets one overrun. Not yet fixed in lub_gate.
    * - gate_unit_step_back
      - The room of an open gate reads 0 where the unit model allows none, port 3 gates 0 and 1 at cycle 1,088 (the model gives 21,506 to 30,993), outside the conservative zeros that the specification allows.
-     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+     - Room and until open read 0 for two cycles when the change time of a change or restart becomes known, 55 to 85 cycles after the request or step, where the specification allows no zero. A room of 0 only holds frames back and never lets one overrun. Not yet fixed in lub_gate.
    * - gate_unit_rate
      - The room of an open gate reads 0 where the unit model allows none, port 0 gates 4 and 5 at cycle 18,765 (the model gives 9,414 to 9,452), outside the conservative zeros that the specification allows.
-     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+     - Room and until open read 0 for two cycles when the change time of a change or restart becomes known, 55 to 85 cycles after the request or step, where the specification allows no zero. A room of 0 only holds frames back and never lets one overrun. Not yet fixed in lub_gate.
    * - gate_unit_reset
      - The room of an open gate reads 0 where the unit model allows none, port 0 gates 0 and 1 at cycle 2,885 (the model gives 17,798 to 19,796), outside the conservative zeros that the specification allows.
-     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+     - Room and until open read 0 for two cycles when the change time of a change or restart becomes known, 55 to 85 cycles after the request or step, where the specification allows no zero. A room of 0 only holds frames back and never lets one overrun. Not yet fixed in lub_gate.
    * - gate_unit_all_ports
      - The room of an open gate reads 0 where the unit model allows none, port 0 gates 0 and 1 at cycle 2,948 (the model gives 21,971 to 30,887), outside the conservative zeros that the specification allows.
-     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+     - Room and until open read 0 for two cycles when the change time of a change or restart becomes known, 55 to 85 cycles after the request or step, where the specification allows no zero. A room of 0 only holds frames back and never lets one overrun. Not yet fixed in lub_gate.
    * - gate_unit_all_ports_seed14
      - The room of an open gate reads 0 where the unit model allows none, port 0 gates 2 and 4 at cycle 2,948 (the model gives 21,668 to 27,878), outside the conservative zeros that the specification allows.
-     - Not traced yet. A room of 0 only holds frames back and never lets one overrun.
+     - Room and until open read 0 for two cycles when the change time of a change or restart becomes known, 55 to 85 cycles after the request or step, where the specification allows no zero. A room of 0 only holds frames back and never lets one overrun. Not yet fixed in lub_gate.
    * - gate_windows_full_load
      - With a control window of priority 7 on every port and every port at 85 % load, the design drops lossless frames that the reference model takes as surely admitted (frames 1603 and 2214 at seed 202, IRQ_STATUS.LOSSLESS_DROP set), and the watchdog ends the run.
      - Not traced to the design or the testbench yet. Admission is not changed by the gates, and the test passed on an earlier revision of the gate unit with another random stream.
