@@ -201,9 +201,9 @@ The review of the time-aware gates worked cases through the gate control lists, 
      - With HOLD_ADVANCE 150 ns and entries of 800 ns set-and-release, 100 ns set gates and then set-and-hold, hold must rise during the first entry, but only the current and next entries were in registers. A cycle time that cut the last entry to 1 ns also left too little time to prefetch entry 0 behind it.
      - frame in a held window
      - The pass stores, per entry, the time from its end to the start of the next set-and-hold entry. Entry 0 of the running and of the pending list is kept in registers.
-     - gate_review_g4 (this list, and a cycle time that cuts the last entry to under one clock, on all ten ports at once), gate_hold (unit)
+     - gate_review_g4 (this list, and a cycle time that cuts the last entry to under one clock, on all ten ports at once), gate_unit_hold
    * - G5
      - On a 25G port, lossless priority 6 waits from time 0 for its gate to open at 1,000 ns. At 990 ns a 9,216-byte priority-0 frame starts, since gate 0 stays open. The lossless frame leaves at about 3,960 ns against a bound of about 1,100 ns.
      - missed target
      - While a strict queue's frame waits for its gate, a lower-class frame on the express stream starts only if it ends before that gate next opens. The schedule time is added to the residence bound, which otherwise keeps its form.
-     - gate_review_g5 (this case with the residence check), gate_windows_full_load
+     - gate_review_g5 (this case with the residence check), and gate_windows_full_load (a known issue of the verification plan)
