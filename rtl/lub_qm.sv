@@ -16,7 +16,7 @@ module lub_qm
     output logic                                 init_done_o,
     // cell events from admission
     input  logic                                 ev_valid_i,
-    // the drop reason is counted by admission
+    // the cell size and the tag flag are not read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  lub_cell_ev_t                         ev_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -317,10 +317,20 @@ module lub_qm
   lub_frame_t                 out_frame_q;
   lub_port_t                  out_port_q;
   lub_queue_t                 out_dest_q;
-  logic                       out_dest_valid_q;
+  logic                       out_counted_q;
   logic       [   NUM_RU-1:0] out_members_q;
   logic       [   NUM_RU-1:0] out_headroom_q;
   logic       [   PRIO_W-1:0] out_cls_q;
+
+  // outcomes counted in a queue
+  logic                       budget_drop;
+  logic                       counted;
+
+  // a bad frame counts only at its ingress port, even when its earlier cells ran out of budget
+  assign budget_drop = ev_valid_i && ev_i.abort && (ev_i.drop == DROP_BUDGET)
+      && (ev_i.res.dest.kind == DEST_UNICAST) && (ev_i.hdr.status == RX_OK);
+  assign counted = (frame_end && (ev_i.res.dest.kind == DEST_UNICAST))
+      || (mcast_end && (linked != '0)) || budget_drop;
 
   always_comb begin
     outcome_d = OUTCOME_NONE;
@@ -353,7 +363,7 @@ module lub_qm
       out_frame_q.desc  <= desc_new;
       out_port_q        <= ev_i.hdr.port;
       out_dest_q        <= mcast_end ? assembly_next.acct.queue : ev_i.res.dest.dest;
-      out_dest_valid_q  <= mcast_end || (ev_i.res.dest.kind == DEST_UNICAST);
+      out_counted_q     <= counted;
       out_members_q     <= linked;
       out_headroom_q    <= ev_i.copy_headroom & linked;
       out_cls_q         <= ev_i.res.dest.cls;
@@ -364,8 +374,7 @@ module lub_qm
   assign done_port_o        = out_port_q;
   assign done_epoch_o       = out_frame_q.desc.epoch;
   assign done_queue_o       = out_dest_q;
-  // a frame dropped on its way to a group names no queue
-  assign done_queue_valid_o = out_dest_valid_q;
+  assign done_queue_valid_o = out_counted_q;
   assign done_drop_o        = (outcome_q != OUTCOME_ENQUEUE) && (outcome_q != OUTCOME_COPY);
   assign link_free          = (outcome_q == OUTCOME_NONE) || (outcome_q == OUTCOME_DROP);
   assign done_lossless_o    = out_frame_q.desc.acct.lossless;
@@ -780,6 +789,9 @@ module lub_qm
   `LUB_ASSERT(
       UnicastQueueInRange,
       frame_end && (ev_i.res.dest.kind != DEST_MCAST) |-> (ev_i.res.dest.kind == DEST_UNICAST) && (lub_queue_t'(ev_i.res.dest.dest - lub_queue_t'(QUEUE_BASE)) < lub_queue_t'(NQ)))
+  `LUB_ASSERT(
+      CountedQueueInRange,
+      done_valid_o && done_queue_valid_o |-> (lub_queue_t'(done_queue_o - lub_queue_t'(QUEUE_BASE)) < lub_queue_t'(NQ)))
   `LUB_ASSERT(ChainReadInRange, chain_rd_valid_i |-> (32'(chain_rd_ptr_i) < CELLS))
   `LUB_ASSERT(ChainWriteInRange, chain_wr |-> (32'(assembly.prev) < CELLS))
   `LUB_ASSERT(WalkReadInRange, walk_chain_rd |-> (32'(walk_chain_ptr) < CELLS))

@@ -40,6 +40,7 @@ interface tb_qm_if;
   lub_port_t                            done_port;
   lub_epoch_t                           done_epoch;
   lub_queue_t                           done_queue;
+  logic                                 done_queue_valid;
   logic                                 done_drop;
   logic                                 done_lossless;
   logic         [FRAME_LEN_W-1:0]       done_len;

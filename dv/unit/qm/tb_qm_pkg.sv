@@ -13,6 +13,7 @@ package tb_qm_pkg;
     lub_port_t              port;
     lub_epoch_t             epoch;
     lub_queue_t             queue;
+    logic                   queue_valid;
     logic                   drop;
     logic                   lossless;
     logic [FRAME_LEN_W-1:0] len;
@@ -31,27 +32,32 @@ package tb_qm_pkg;
 
   // a frame of the reference model, with the cells it was given
   class qm_frame;
-    int                            port;
-    int                            queue;
-    int                            planned;
-    int                            abort_at;
-    lub_ptr_t                      cells      [$];
-    lub_budget_e                   budgets    [$];
-    lub_acct_t                     acct;
-    lub_epoch_t                    epoch;
-    logic        [       TS_W-1:0] ts;
-    logic        [     PRIO_W-1:0] pcp;
-    logic        [  FLOW_ID_W-1:0] flow_id;
-    logic                          flow_valid;
-    logic                          flow_hit;
-    logic        [FRAME_LEN_W-1:0] len;
-    logic        [  NUM_HOLDS-1:0] matched;
+    int                               port;
+    int                               queue;
+    int                               planned;
+    int                               abort_at;
+    lub_ptr_t                         cells      [$];
+    lub_budget_e                      budgets    [$];
+    lub_acct_t                        acct;
+    lub_epoch_t                       epoch;
+    logic           [       TS_W-1:0] ts;
+    logic           [     PRIO_W-1:0] pcp;
+    logic           [  FLOW_ID_W-1:0] flow_id;
+    logic                             flow_valid;
+    logic                             flow_hit;
+    logic           [FRAME_LEN_W-1:0] len;
+    logic           [  NUM_HOLDS-1:0] matched;
+    // reason and status of a dropped frame, drawn when it is dropped unless a script gives them
+    bit                               reason_set;
+    lub_drop_e                        drop;
+    lub_rx_status_e                   status;
+    int                               named;
     // multicast: members admitted at the first cell, members that got a copy, class
-    bit                            mcast;
-    logic        [     NUM_RU-1:0] admitted;
-    logic        [     NUM_RU-1:0] members;
-    logic        [     NUM_RU-1:0] headroom;
-    int                            cls;
+    bit                               mcast;
+    logic           [     NUM_RU-1:0] admitted;
+    logic           [     NUM_RU-1:0] members;
+    logic           [     NUM_RU-1:0] headroom;
+    int                               cls;
 
     function lub_desc_t desc();
       lub_desc_t d;
@@ -424,17 +430,20 @@ package tb_qm_pkg;
         done_t expected;
         expected = done_expect[0];
         if (bus.done_port != expected.port || bus.done_epoch != expected.epoch
-            || bus.done_queue != expected.queue || bus.done_drop != expected.drop
-            || bus.done_lossless != expected.lossless || bus.done_len != expected.len) begin
+            || bus.done_queue != expected.queue || bus.done_queue_valid != expected.queue_valid
+            || bus.done_drop != expected.drop || bus.done_lossless != expected.lossless
+            || bus.done_len != expected.len) begin
           fail($sformatf(
-               "outcome port %0d epoch %0d queue %0d drop %0b, model %0d %0d %0d %0b",
+               "outcome port %0d epoch %0d queue %0d counted %0b drop %0b, model %0d %0d %0d %0b %0b",
                bus.done_port,
                bus.done_epoch,
                bus.done_queue,
+               bus.done_queue_valid,
                bus.done_drop,
                expected.port,
                expected.epoch,
                expected.queue,
+               expected.queue_valid,
                expected.drop
                ));
         end
@@ -863,6 +872,8 @@ package tb_qm_pkg;
       f.members = '0;
       f.headroom = '0;
       f.cls = rand_cls();
+      f.reason_set = 1'b0;
+      f.named = -1;
       return f;
     endfunction
 
@@ -886,24 +897,61 @@ package tb_qm_pkg;
       return f;
     endfunction
 
-    // a copy is charged to its downlink ingress port-priority, some to copy headroom
+    // a copy is charged to its downlink ingress port-priority, some to copy headroom, and the
+    // frame to a queue of the direction
     function void copy_identity(qm_frame f);
+      f.acct.queue = lub_queue_t'(cfg.queue_base + $urandom_range(cfg.nq - 1));
       f.acct.in_port = lub_port_t'(f.port);
       f.acct.cls = PRIO_W'(f.cls);
       f.acct.mcast = 1'b1;
       f.headroom = f.admitted & NUM_RU'($urandom);
     endfunction
 
+    function lub_rx_status_e bad_status();
+      return lub_rx_status_e'($urandom_range(RX_OVERSIZE, RX_BAD_USER));
+    endfunction
+
+    // a queue of the other direction
+    function int foreign_queue();
+      int q;
+      q = $urandom_range(NUM_QUEUES - cfg.nq - 1);
+      if (q >= int'(cfg.queue_base)) q += cfg.nq;
+      return q;
+    endfunction
+
+    // classification drops a frame at its first cell, and a budget drop may come at any cell.
+    // a bad frame whose cells all found a budget carries no reason
+    function void drop_reason(qm_frame f);
+      int pick;
+      pick = $urandom_range((f.cells.size() != 0) ? 1 : 3);
+      f.status = chance(20) ? bad_status() : RX_OK;
+      unique case (pick)
+        0: f.drop = DROP_BUDGET;
+        1: begin
+          f.drop   = DROP_NONE;
+          f.status = bad_status();
+        end
+        2: f.drop = DROP_DEST;
+        default: f.drop = DROP_DISABLED;
+      endcase
+      if (f.drop == DROP_DEST && chance(50)) f.named = foreign_queue();
+    endfunction
+
     function void send_abort(qm_frame f);
       lub_cell_ev_t ev;
       done_t done;
+      if (!f.reason_set) drop_reason(f);
       ev = random_ev();
       ev.abort = 1'b1;
+      ev.drop = f.drop;
       ev.hdr.port = lub_port_t'(f.port);
       ev.hdr.last = 1'b1;
       ev.hdr.epoch = f.epoch;
+      ev.hdr.status = f.status;
       ev.hdr.frame_len = f.len;
-      ev.res.dest.dest = lub_queue_t'(cfg.queue_base + f.queue);
+      ev.res.dest.kind = f.mcast ? DEST_MCAST : DEST_UNICAST;
+      if (f.drop == DROP_DEST && chance(30)) ev.res.dest.kind = DEST_DROP;
+      ev.res.dest.dest = lub_queue_t'((f.named >= 0) ? f.named : cfg.queue_base + f.queue);
       ev.charge.acct = f.acct;
       bus.ev_valid = 1'b1;
       bus.ev = ev;
@@ -913,11 +961,14 @@ package tb_qm_pkg;
       done.port = lub_port_t'(f.port);
       done.epoch = f.epoch;
       done.queue = ev.res.dest.dest;
+      done.queue_valid = (ev.res.dest.kind == DEST_UNICAST) && (f.drop == DROP_BUDGET)
+          && (f.status == RX_OK);
       done.drop = 1'b1;
       done.lossless = f.acct.lossless;
       done.len = f.len;
       done_expect.push_back(done);
       building[f.port] = null;
+      stats[$sformatf("frames dropped with reason %s", f.drop.name())]++;
     endfunction
 
     // members without a free copy slot get no copy; without exact counts the ingress avoids them
@@ -932,9 +983,10 @@ package tb_qm_pkg;
         end
         if (linked[p]) slot_used[p]++;
       end
-      f.members  = linked;
+      f.members = linked;
       done.queue = f.acct.queue;
-      done.drop  = (linked == '0);
+      done.queue_valid = (linked != '0);
+      done.drop = (linked == '0);
       if (linked == '0) begin
         discard(f);
         disc_next = 1'b1;
@@ -1005,6 +1057,7 @@ package tb_qm_pkg;
         done.port = lub_port_t'(f.port);
         done.epoch = f.epoch;
         done.queue = ev.res.dest.dest;
+        done.queue_valid = 1'b1;
         done.drop = 1'b0;
         done.lossless = f.acct.lossless;
         done.len = f.len;
@@ -1118,6 +1171,42 @@ package tb_qm_pkg;
       fixed_cells = 0;
     endtask
 
+    function qm_frame dropped_frame(int queue, int cells, int abort_at, lub_drop_e drop,
+                                    lub_rx_status_e status);
+      qm_frame f;
+      f = make_frame(int'(cfg.in_base));
+      f.queue = queue;
+      f.planned = cells;
+      f.abort_at = abort_at;
+      f.reason_set = 1'b1;
+      f.drop = drop;
+      f.status = status;
+      return f;
+    endfunction
+
+    // frames of each drop reason on the first ingress port, of which only the good frames
+    // without a budget count in their queue
+    task drop_reasons();
+      qm_frame frames[$];
+      int limit;
+      traffic_on = 1'b0;
+      set_rates(100, 0, 0, 0, 0, 2);
+      frames.push_back(dropped_frame(0, 2, 0, DROP_DISABLED, RX_OK));
+      frames.push_back(dropped_frame(1, 2, 0, DROP_DEST, RX_OK));
+      frames[$].named = foreign_queue();
+      frames.push_back(dropped_frame(2, 2, 0, DROP_DISABLED, RX_RUNT));
+      frames.push_back(dropped_frame(0, 3, 2, DROP_NONE, RX_RUNT));
+      frames.push_back(dropped_frame(1, 3, 1, DROP_BUDGET, RX_BAD_USER));
+      frames.push_back(dropped_frame(2, 3, 0, DROP_BUDGET, RX_OK));
+      frames.push_back(dropped_frame(0, 3, 2, DROP_BUDGET, RX_OK));
+      foreach (frames[i]) script.push_back(frames[i]);
+      limit = cycle + 200;
+      while ((script.size() != 0 || building[cfg.in_base] != null) && cycle < limit) step();
+      if (cycle >= limit) fail("the dropped frames were not sent");
+      drain(0);
+      stats["drop reason cases"]++;
+    endtask
+
     // directed cases of a build, after the random traffic
     virtual task directed();
     endtask
@@ -1139,6 +1228,7 @@ package tb_qm_pkg;
       drain(0);
       walker_rate_check();
       drain(0);
+      drop_reasons();
       directed();
       // copy budgets come back a cycle after their descriptors
       repeat (8) step();
