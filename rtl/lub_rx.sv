@@ -170,11 +170,23 @@ module lub_rx
     eof_len_o = FRAME_LEN_W'(len_next);
 
     unique case (state_q)
-      RX_RESYNC_WAIT, RX_DISCARD: begin
+      RX_RESYNC_WAIT: begin
+        // the fragment counts its bytes up to the limit, like an oversize frame
+        if (beat) begin
+          len_d = over_limit ? LEN_W'(MAX_FRAME_BYTES) : len_next;
+          if (s_tlast_i) begin
+            state_d = RX_IDLE;
+            len_d = '0;
+            eof_o = 1'b1;
+            eof_status_o = RX_RESYNC;
+            eof_len_o = over_limit ? FRAME_LEN_W'(MAX_FRAME_BYTES) : FRAME_LEN_W'(len_next);
+          end
+        end
+      end
+
+      RX_DISCARD: begin
         if (beat && s_tlast_i) begin
           state_d = RX_IDLE;
-          eof_o = (state_q == RX_RESYNC_WAIT);
-          eof_status_o = RX_RESYNC;
         end
       end
 
@@ -317,6 +329,8 @@ module lub_rx
   `LUB_ASSERT(
       GoodFrameLength,
       cell_valid_o && cell_o.hdr.last && cell_o.hdr.status == RX_OK |-> 32'(cell_o.hdr.frame_len) >= MIN_FRAME_BYTES && 32'(cell_o.hdr.frame_len) <= MAX_FRAME_BYTES)
+  `LUB_ASSERT(LengthWithinLimit, len_q <= LEN_W'(MAX_FRAME_BYTES))
+  `LUB_ASSERT(EndLengthWithinLimit, eof_o |-> 32'(eof_len_o) <= MAX_FRAME_BYTES)
   `LUB_ASSERT_KNOWN(ReadyKnown, s_tready_o)
 
 endmodule
