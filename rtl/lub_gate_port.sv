@@ -528,10 +528,9 @@ module lub_gate_port
                 wire_ready_q <= 1'b1;
               end
             end else if (!job_need_q && lead_stage_q == 2'd0 && (pending_q || restart_q)) begin
-              known_q       <= 1'b1;
-              cut_time_q    <= rem_result_i;
-              cut_settle_q  <= 2'd2;
-              change_time_q <= rem_result_i;
+              known_q      <= 1'b1;
+              cut_time_q   <= rem_result_i;
+              cut_settle_q <= 2'd2;
             end
           end
         end
@@ -547,6 +546,12 @@ module lub_gate_port
         pass_busy_q <= 1'b0;
       end
 
+      // Software may rewrite the administrative list once no change is pending, so a pass of it
+      // still wanted after a cancel or a change is dropped.
+      if (!pending_q) begin
+        pass_need_q[pend_bank] <= 1'b0;
+      end
+
       if (!enable_i) begin
         // clearing ENABLE stops the list and cancels what is pending
         pending_q    <= 1'b0;
@@ -557,11 +562,12 @@ module lub_gate_port
         job_need_q   <= 1'b0;
         lead_stage_q <= '0;
       end else if (take) begin
-        pending_q   <= 1'b0;
-        restart_q   <= 1'b0;
-        frozen_q    <= 1'b0;
-        known_q     <= 1'b0;
-        cut_valid_q <= 1'b0;
+        pending_q     <= 1'b0;
+        restart_q     <= 1'b0;
+        frozen_q      <= 1'b0;
+        known_q       <= 1'b0;
+        cut_valid_q   <= 1'b0;
+        change_time_q <= cut_time_q;
       end else if (change_i || (step_i && (pending_q || restart_q || running_q))) begin
         // a change, or a step on a port with a list: a new earliest start from now
         pending_q      <= pending_q || change_i;
@@ -708,7 +714,8 @@ module lub_gate_port
   assign running_o = running_q;
   assign entry_o = entry_q;
   assign gates_o = view_d.open;
-  assign change_time_o = change_time_q;
+  // the change time of the pending change or restart once known, else of the last one taken
+  assign change_time_o = known_q ? cut_time_q : change_time_q;
   assign short_gates_o  = (running_q && summary_ok_q[oper_bank_q]) ?
       summary_q[oper_bank_q].short_gates : '0;
 

@@ -429,6 +429,9 @@ module lub_gate_regs
       for (int p = 0; p < int'(NUM_PORTS); p++) begin
         if (change_req && acc_port == PORT_W'(p)) begin
           code_q[p] <= change_code;
+        end else if (pending_i[p] && !enable_q[p]) begin
+          // the port cancels the change in this cycle
+          code_q[p] <= GATE_CHG_REFUSED_DISABLED;
         end else if (change_done_i[p]) begin
           code_q[p] <= GATE_CHG_DONE;
         end

@@ -1093,7 +1093,7 @@ module tb_gate
     look(3, OFF_TIME_LO);
     look(3, OFF_TIME_HI);
 
-    // clearing ENABLE cancels the change and keeps its code
+    // clearing ENABLE cancels the change
     wr(3, OFF_CTRL, 'hFF00);
     settle();
     look(3, OFF_STATUS);
@@ -1686,6 +1686,128 @@ module tb_gate
     run_for(4_000, 10'b00_0010_0000);
   endtask
 
+  // a list of every entry, whose pass takes longest
+  function automatic gate_list long_list(longint base);
+    gate_list l = make_list(GATE_ENTRIES, base, 200 * GATE_ENTRIES);
+    for (int i = 0; i < GATE_ENTRIES; i++) set_entry(l, i, (i % 2) ? 'hF0 : 'h0F, OP_SET, 200);
+    return l;
+  endfunction
+
+  task automatic test_change_cancel();
+    gate_list l;
+    int p = 6;
+
+    // cancelled with its change time known
+    enable(p);
+    settle();
+    l = make_list(2, now_tod() + 50_000_000, 100_000);
+    set_entry(l, 0, 'h0F, OP_SET, 50_000);
+    set_entry(l, 1, 'hF0, OP_SET, 50_000);
+    start_list(p, l);
+    learn_time(p);
+    look(p, OFF_STATUS);
+    wr(p, OFF_CTRL, 'hFF00);
+    wait_cycles(10);
+    look(p, OFF_STATUS);
+    look(p, OFF_TIME_LO);
+    look(p, OFF_TIME_HI);
+    look(p, OFF_EVENTS);
+    look(p, OFF_OPER_STATE);
+    read_admin(p, 2);
+
+    // cancelled after a refused request, before its change time is known
+    enable(p);
+    settle();
+    expect_code(p, GATE_CHG_PENDING);
+    expect_code(p, GATE_CHG_REFUSED_PENDING);
+    wr(p, OFF_EVENTS, 'h2);
+    wr(p, OFF_CTRL, 'hFF00);
+    wait_cycles(10);
+    look(p, OFF_STATUS);
+    look(p, OFF_EVENTS);
+    wait_cycles(300);
+    look(p, OFF_STATUS);
+    look(p, OFF_TIME_LO);
+    look(p, OFF_TIME_HI);
+
+    // ENABLE cleared under a running list with no change pending, then a change cancelled
+    enable(p);
+    settle();
+    l = make_list(2, now_tod() + 30_000, 4000);
+    set_entry(l, 0, 'h0F, OP_SET, 2000);
+    set_entry(l, 1, 'hF0, OP_SET, 2000);
+    start_list(p, l);
+    learn_time(p);
+    wait_changes();
+    run_for(5_000, 10'b00_0100_0000);
+    wr(p, OFF_CTRL, 'hFF00);
+    wait_cycles(10);
+    read_status_all(p);
+    enable(p, 'h3C);
+    settle();
+    l = make_list(3, now_tod() + 40_000_000, 6000);
+    set_entry(l, 0, 'h81, OP_SET, 2000);
+    set_entry(l, 1, 'h42, OP_SET, 2000);
+    set_entry(l, 2, 'h24, OP_SET, 2000);
+    start_list(p, l);
+    learn_time(p);
+    wr(p, OFF_CTRL, 'h3C00);
+    wait_cycles(10);
+    read_status_all(p);
+    read_admin(p, 3);
+
+    // a restart after a step cancelled
+    enable(p);
+    settle();
+    l = make_list(2, now_tod() + 40_000, 3000);
+    set_entry(l, 0, 'h0F, OP_SET, 1000);
+    set_entry(l, 1, 'hF0, OP_SET, 2000);
+    start_list(p, l);
+    learn_time(p);
+    wait_changes();
+    run_for(4_000, 10'b00_0100_0000);
+    step_tod(-5000);
+    look(p, OFF_OPER_STATE);
+    wr(p, OFF_CTRL, 'hFF00);
+    wait_cycles(10);
+    read_status_all(p);
+    wait_cycles(300);
+    read_status_all(p);
+
+    // cancelled while its pass waits behind those of other ports, and the list then rewritten
+    // with a length and a cycle time that no pass may take
+    for (int q = 0; q < 4; q++) enable(q);
+    enable(9);
+    settle();
+    for (int q = 0; q < 4; q++) write_list(q, long_list(now_tod() + 100_000 + 1000 * q));
+    l = make_list(2, now_tod() + 50_000_000, 100_000);
+    set_entry(l, 0, 'h0F, OP_SET, 50_000);
+    set_entry(l, 1, 'hF0, OP_SET, 50_000);
+    write_list(9, l);
+    for (int q = 0; q < 4; q++) expect_code(q, GATE_CHG_PENDING);
+    expect_code(9, GATE_CHG_PENDING);
+    wr(9, OFF_CTRL, 'hFF00);
+    expect_code(3, GATE_CHG_REFUSED_PENDING);
+    wait_cycles(16);
+    wr(9, OFF_LENGTH, 0);
+    wr(9, OFF_CYCLE, 0);
+    look(9, OFF_STATUS);
+    learn_all();
+    wait_changes();
+    run_for(10_000, 10'b00_0000_1111);
+
+    // the port and the others take changes again
+    enable(9);
+    settle();
+    start_list(9, run_list(9, now_tod() + 30_000));
+    start_list(0, run_list(0, now_tod() + 31_000));
+    learn_all();
+    wait_changes();
+    read_status_all(9);
+    read_status_all(0);
+    run_for(10_000, 10'b10_0000_0001);
+  endtask
+
   // test selection
 
   initial begin
@@ -1744,6 +1866,7 @@ module tb_gate
       "gate_unit_overruns": test_overruns();
       "gate_unit_all_ports": test_all_ports();
       "gate_unit_reset": test_reset();
+      "gate_unit_change_cancel": test_change_cancel();
       default: fail("test", $sformatf("unknown test %s", name));
     endcase
     wait_cycles(2 * EVENT_WINDOW + 8);

@@ -566,7 +566,9 @@
       return ok;
     endfunction
 
+    // a change cancelled by the clear reads REFUSED_DISABLED, a restart leaves the code
     function void clear_enable();
+      if (pend && !restart) code = GATE_CHG_REFUSED_DISABLED;
       running = 0;
       pend = 0;
       restart = 0;
