@@ -551,6 +551,7 @@ module lub_gate_regs
   `LUB_ASSERT(ResponseInTime, req_i.valid |-> ##[1:4] rsp_valid_o)
   `LUB_ASSERT(ErrorReadsZero, (rsp_valid_o && rsp_err_o) |-> rsp_rdata_o == '0)
   `LUB_ASSERT_KNOWN(ResponseKnown, {rsp_valid_o, event_o})
-  `LUB_ASSERT(HoldOnlyEnabled, (hold_i & ~enable_q) == '0)
+  // hold is registered in the port, so it falls in the cycle after ENABLE
+  `LUB_ASSERT(HoldOnlyEnabled, (hold_i & ~$past(enable_q)) == '0)
 
 endmodule

@@ -1808,6 +1808,66 @@ module tb_gate
     run_for(10_000, 10'b10_0000_0001);
   endtask
 
+  task automatic wait_hold(input int p);
+    longint limit = cycle + 40_000;
+    while (!hold[p] && cycle < limit) wait_cycles(1);
+    if (!hold[p]) fail("hold_rise", $sformatf("port %0d: hold still low after 40,000 cycles", p));
+  endtask
+
+  function automatic gate_list hold_list(longint base);
+    gate_list l = make_list(3, base, 34_000);
+    set_entry(l, 0, 'hFF, OP_SET, 2000);
+    set_entry(l, 1, 'h80, OP_HOLD, 30_000);
+    set_entry(l, 2, 'hFF, OP_RELEASE, 2000);
+    return l;
+  endfunction
+
+  // ENABLE cleared while hold is high
+  task automatic test_hold_disable();
+    int ports[2] = '{1, 9};
+    foreach (ports[i]) begin
+      want_active[ports[i]] = 1;
+      enable(ports[i]);
+    end
+    settle();
+    foreach (ports[i]) start_list(ports[i], hold_list(now_tod() + 40_000));
+    learn_all();
+    wait_changes();
+
+    // under the hold state of a set-and-hold entry
+    wait_hold(1);
+    wr(1, OFF_CTRL, 'hFF00);
+    look(1, OFF_OPER_STATE);
+    wait_cycles(100);
+    look(1, OFF_OPER_STATE);
+
+    // after PREEMPT.ACTIVE went low and high again under hold
+    wait_hold(9);
+    want_active[9] = 0;
+    wait_cycles(50);
+    want_active[9] = 1;
+    wait_cycles(20);
+    wait_hold(9);
+    wr(9, OFF_HOLD_BYTES, 700);
+    wr(9, OFF_CTRL, 'hFF00);
+    look(9, OFF_OPER_STATE);
+
+    // under a rise ahead of the set-and-hold entry, and set again at once
+    enable(1);
+    wr(1, OFF_HOLD_ADVANCE, 1000);
+    settle();
+    start_list(1, hold_list(now_tod() + 40_000));
+    learn_time(1);
+    wait_changes();
+    wait_hold(1);
+    wr(1, OFF_CTRL, 'hFF00);
+    enable(1);
+    look(1, OFF_OPER_STATE);
+    settle();
+    look(1, OFF_OPER_STATE);
+    read_status_all(1);
+  endtask
+
   // test selection
 
   initial begin
@@ -1867,6 +1927,7 @@ module tb_gate
       "gate_unit_all_ports": test_all_ports();
       "gate_unit_reset": test_reset();
       "gate_unit_change_cancel": test_change_cancel();
+      "gate_unit_hold_disable": test_hold_disable();
       default: fail("test", $sformatf("unknown test %s", name));
     endcase
     wait_cycles(2 * EVENT_WINDOW + 8);
