@@ -1093,7 +1093,7 @@ module tb_gate
     look(3, OFF_TIME_LO);
     look(3, OFF_TIME_HI);
 
-    // clearing ENABLE cancels the change and keeps its code
+    // clearing ENABLE cancels the change
     wr(3, OFF_CTRL, 'hFF00);
     settle();
     look(3, OFF_STATUS);
@@ -1686,6 +1686,188 @@ module tb_gate
     run_for(4_000, 10'b00_0010_0000);
   endtask
 
+  // a list of every entry, whose pass takes longest
+  function automatic gate_list long_list(longint base);
+    gate_list l = make_list(GATE_ENTRIES, base, 200 * GATE_ENTRIES);
+    for (int i = 0; i < GATE_ENTRIES; i++) set_entry(l, i, (i % 2) ? 'hF0 : 'h0F, OP_SET, 200);
+    return l;
+  endfunction
+
+  task automatic test_change_cancel();
+    gate_list l;
+    int p = 6;
+
+    // cancelled with its change time known
+    enable(p);
+    settle();
+    l = make_list(2, now_tod() + 50_000_000, 100_000);
+    set_entry(l, 0, 'h0F, OP_SET, 50_000);
+    set_entry(l, 1, 'hF0, OP_SET, 50_000);
+    start_list(p, l);
+    learn_time(p);
+    look(p, OFF_STATUS);
+    wr(p, OFF_CTRL, 'hFF00);
+    wait_cycles(10);
+    look(p, OFF_STATUS);
+    look(p, OFF_TIME_LO);
+    look(p, OFF_TIME_HI);
+    look(p, OFF_EVENTS);
+    look(p, OFF_OPER_STATE);
+    read_admin(p, 2);
+
+    // cancelled after a refused request, before its change time is known
+    enable(p);
+    settle();
+    expect_code(p, GATE_CHG_PENDING);
+    expect_code(p, GATE_CHG_REFUSED_PENDING);
+    wr(p, OFF_EVENTS, 'h2);
+    wr(p, OFF_CTRL, 'hFF00);
+    wait_cycles(10);
+    look(p, OFF_STATUS);
+    look(p, OFF_EVENTS);
+    wait_cycles(300);
+    look(p, OFF_STATUS);
+    look(p, OFF_TIME_LO);
+    look(p, OFF_TIME_HI);
+
+    // ENABLE cleared under a running list with no change pending, then a change cancelled
+    enable(p);
+    settle();
+    l = make_list(2, now_tod() + 30_000, 4000);
+    set_entry(l, 0, 'h0F, OP_SET, 2000);
+    set_entry(l, 1, 'hF0, OP_SET, 2000);
+    start_list(p, l);
+    learn_time(p);
+    wait_changes();
+    run_for(5_000, 10'b00_0100_0000);
+    wr(p, OFF_CTRL, 'hFF00);
+    wait_cycles(10);
+    read_status_all(p);
+    enable(p, 'h3C);
+    settle();
+    l = make_list(3, now_tod() + 40_000_000, 6000);
+    set_entry(l, 0, 'h81, OP_SET, 2000);
+    set_entry(l, 1, 'h42, OP_SET, 2000);
+    set_entry(l, 2, 'h24, OP_SET, 2000);
+    start_list(p, l);
+    learn_time(p);
+    wr(p, OFF_CTRL, 'h3C00);
+    wait_cycles(10);
+    read_status_all(p);
+    read_admin(p, 3);
+
+    // a restart after a step cancelled
+    enable(p);
+    settle();
+    l = make_list(2, now_tod() + 40_000, 3000);
+    set_entry(l, 0, 'h0F, OP_SET, 1000);
+    set_entry(l, 1, 'hF0, OP_SET, 2000);
+    start_list(p, l);
+    learn_time(p);
+    wait_changes();
+    run_for(4_000, 10'b00_0100_0000);
+    step_tod(-5000);
+    look(p, OFF_OPER_STATE);
+    wr(p, OFF_CTRL, 'hFF00);
+    wait_cycles(10);
+    read_status_all(p);
+    wait_cycles(300);
+    read_status_all(p);
+
+    // cancelled while its pass waits behind those of other ports, and the list then rewritten
+    // with a length and a cycle time that no pass may take
+    for (int q = 0; q < 4; q++) enable(q);
+    enable(9);
+    settle();
+    for (int q = 0; q < 4; q++) write_list(q, long_list(now_tod() + 100_000 + 1000 * q));
+    l = make_list(2, now_tod() + 50_000_000, 100_000);
+    set_entry(l, 0, 'h0F, OP_SET, 50_000);
+    set_entry(l, 1, 'hF0, OP_SET, 50_000);
+    write_list(9, l);
+    for (int q = 0; q < 4; q++) expect_code(q, GATE_CHG_PENDING);
+    expect_code(9, GATE_CHG_PENDING);
+    wr(9, OFF_CTRL, 'hFF00);
+    expect_code(3, GATE_CHG_REFUSED_PENDING);
+    wait_cycles(16);
+    wr(9, OFF_LENGTH, 0);
+    wr(9, OFF_CYCLE, 0);
+    look(9, OFF_STATUS);
+    learn_all();
+    wait_changes();
+    run_for(10_000, 10'b00_0000_1111);
+
+    // the port and the others take changes again
+    enable(9);
+    settle();
+    start_list(9, run_list(9, now_tod() + 30_000));
+    start_list(0, run_list(0, now_tod() + 31_000));
+    learn_all();
+    wait_changes();
+    read_status_all(9);
+    read_status_all(0);
+    run_for(10_000, 10'b10_0000_0001);
+  endtask
+
+  task automatic wait_hold(input int p);
+    longint limit = cycle + 40_000;
+    while (!hold[p] && cycle < limit) wait_cycles(1);
+    if (!hold[p]) fail("hold_rise", $sformatf("port %0d: hold still low after 40,000 cycles", p));
+  endtask
+
+  function automatic gate_list hold_list(longint base);
+    gate_list l = make_list(3, base, 34_000);
+    set_entry(l, 0, 'hFF, OP_SET, 2000);
+    set_entry(l, 1, 'h80, OP_HOLD, 30_000);
+    set_entry(l, 2, 'hFF, OP_RELEASE, 2000);
+    return l;
+  endfunction
+
+  // ENABLE cleared while hold is high
+  task automatic test_hold_disable();
+    int ports[2] = '{1, 9};
+    foreach (ports[i]) begin
+      want_active[ports[i]] = 1;
+      enable(ports[i]);
+    end
+    settle();
+    foreach (ports[i]) start_list(ports[i], hold_list(now_tod() + 40_000));
+    learn_all();
+    wait_changes();
+
+    // under the hold state of a set-and-hold entry
+    wait_hold(1);
+    wr(1, OFF_CTRL, 'hFF00);
+    look(1, OFF_OPER_STATE);
+    wait_cycles(100);
+    look(1, OFF_OPER_STATE);
+
+    // after PREEMPT.ACTIVE went low and high again under hold
+    wait_hold(9);
+    want_active[9] = 0;
+    wait_cycles(50);
+    want_active[9] = 1;
+    wait_cycles(20);
+    wait_hold(9);
+    wr(9, OFF_HOLD_BYTES, 700);
+    wr(9, OFF_CTRL, 'hFF00);
+    look(9, OFF_OPER_STATE);
+
+    // under a rise ahead of the set-and-hold entry, and set again at once
+    enable(1);
+    wr(1, OFF_HOLD_ADVANCE, 1000);
+    settle();
+    start_list(1, hold_list(now_tod() + 40_000));
+    learn_time(1);
+    wait_changes();
+    wait_hold(1);
+    wr(1, OFF_CTRL, 'hFF00);
+    enable(1);
+    look(1, OFF_OPER_STATE);
+    settle();
+    look(1, OFF_OPER_STATE);
+    read_status_all(1);
+  endtask
+
   // test selection
 
   initial begin
@@ -1744,6 +1926,8 @@ module tb_gate
       "gate_unit_overruns": test_overruns();
       "gate_unit_all_ports": test_all_ports();
       "gate_unit_reset": test_reset();
+      "gate_unit_change_cancel": test_change_cancel();
+      "gate_unit_hold_disable": test_hold_disable();
       default: fail("test", $sformatf("unknown test %s", name));
     endcase
     wait_cycles(2 * EVENT_WINDOW + 8);
