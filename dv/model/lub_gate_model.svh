@@ -253,6 +253,7 @@
     bit time_known;
     int code;
     longint change_time;
+    longint taken_time;
     longint change_low;
     longint change_high;
     longint hold_advance;
@@ -299,6 +300,7 @@
       time_known = 1'b0;
       code = GATE_CODE_NONE;
       change_time = 0;
+      taken_time = 0;
       change_low = 0;
       change_high = 0;
       hold_advance = 0;
@@ -387,6 +389,7 @@
       segment.kind = GSEG_LIST;
       segment.list = next;
       segment.start = change_time;
+      taken_time = change_time;
       stamp(segment);
       begin_segment(segment, at);
       if (pending) begin
@@ -474,6 +477,9 @@
       admin_gates = data[15:8];
       blur(from, to + GatePassCycles);
       if (!enable) begin
+        // a cancelled change reads REFUSED_DISABLED, a cancelled restart keeps its code
+        if (pending) code = GATE_CODE_REFUSED_DISABLED;
+        change_time = taken_time;
         running = 1'b0;
         pending = 1'b0;
         step_pending = 1'b0;
