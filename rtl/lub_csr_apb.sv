@@ -138,10 +138,6 @@ module lub_csr_apb
       pready_q <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q <= '0;
-      req_write_q <= 1'b0;
-      req_addr_q <= '0;
-      req_wdata_q <= '0;
-      req_strb_q <= '0;
     end else begin
       state_q <= state_d;
       req_q <= req_d;
@@ -149,12 +145,17 @@ module lub_csr_apb
       pready_q <= pready_d;
       pslverr_q <= pslverr_d;
       prdata_q <= prdata_d;
-      if (state_q == APB_IDLE && start) begin
-        req_write_q <= pwrite_i;
-        req_addr_q  <= paddr_i;
-        req_wdata_q <= pwdata_i;
-        req_strb_q  <= pwrite_i ? pstrb_i : '0;
-      end
+    end
+  end
+
+  // no reset, since the bridge samples the request under its synchronized request and alive
+  // flags, which still read high for two core edges after a register-domain reset
+  always_ff @(posedge pclk_i) begin
+    if (state_q == APB_IDLE && start) begin
+      req_write_q <= pwrite_i;
+      req_addr_q  <= paddr_i;
+      req_wdata_q <= pwdata_i;
+      req_strb_q  <= pwrite_i ? pstrb_i : '0;
     end
   end
 
@@ -173,6 +174,10 @@ module lub_csr_apb
               rst_n)
   `LUB_ASSERT(ReadyOnePulse, pready_q |=> !pready_q, pclk_i, rst_n)
   `LUB_ASSERT(ReadyInAccessPhase, pready_q |-> psel_i && penable_i, pclk_i, rst_n)
+  `LUB_ASSERT(RequestPayloadKnown, req_q |-> !$isunknown({req_write_q, req_addr_q, req_wdata_q,
+                                                          req_strb_q}), pclk_i, rst_n)
+  `LUB_ASSERT(AckPayloadKnown, state_q == APB_REQUEST && ack |-> !$isunknown
+                               ({ack_rdata_i, ack_err_i}), pclk_i, rst_n)
   `LUB_ASSERT(RequestOnlyAfterIdle, $rose(req_q) |-> $past(state_q == APB_IDLE && !ack), pclk_i,
               rst_n)
 

@@ -138,8 +138,6 @@ module lub_csr_bridge
       acc_addr_q <= '0;
       acc_wdata_q <= '0;
       acc_strb_q <= '0;
-      ack_rdata_q <= '0;
-      ack_err_q <= 1'b0;
     end else begin
       state_q <= state_d;
       ack_q <= ack_d;
@@ -153,10 +151,15 @@ module lub_csr_bridge
         acc_wdata_q <= req_wdata_i;
         acc_strb_q  <= req_strb_i;
       end
-      if (state_q == BRIDGE_BUSY && rsp_valid_i) begin
-        ack_rdata_q <= rsp_rdata_i;
-        ack_err_q   <= rsp_err_i;
-      end
+    end
+  end
+
+  // no reset, since the register side samples the response under its synchronized acknowledge,
+  // which still reads high for two of its edges after a core reset
+  always_ff @(posedge clk_i) begin
+    if (state_q == BRIDGE_BUSY && rsp_valid_i) begin
+      ack_rdata_q <= rsp_rdata_i;
+      ack_err_q   <= rsp_err_i;
     end
   end
 
@@ -174,5 +177,8 @@ module lub_csr_bridge
   `LUB_ASSERT(AckHeldUntilRelease, ack_q && req && apb_alive |=> ack_q)
   `LUB_ASSERT(AckDataStable, ack_q |=> !ack_q || $stable({ack_rdata_q, ack_err_q}))
   `LUB_ASSERT(OneAccessAtATime, acc_valid_q |-> state_q == BRIDGE_BUSY)
+  `LUB_ASSERT(AckPayloadKnown, ack_q |-> !$isunknown({ack_rdata_q, ack_err_q}))
+  `LUB_ASSERT(RequestPayloadKnown, acc_valid_d |-> !$isunknown({req_write_i, req_addr_i,
+                                                                req_wdata_i, req_strb_i}))
 
 endmodule

@@ -149,10 +149,20 @@ module tb_csr #(
     forever #(CLK_HALF) clk = !clk;
   end
 
+  // +PCLK_RATIO=n runs the register clock at n core periods, its edges kept off the core edges
+  int unsigned pclk_ratio;
+  realtime pclk_half;
+
   initial begin
     pclk = 1'b0;
-    #(real'($urandom_range(700, 0)) / 100.0);
-    forever #(PCLK_HALF) pclk = !pclk;
+    if ($value$plusargs("PCLK_RATIO=%d", pclk_ratio) && pclk_ratio > 0) begin
+      pclk_half = CLK_HALF * pclk_ratio;
+      #(real'($urandom_range(115, 10)) / 100.0);
+    end else begin
+      pclk_half = PCLK_HALF;
+      #(real'($urandom_range(700, 0)) / 100.0);
+    end
+    forever #(pclk_half) pclk = !pclk;
   end
 
   lub_reset_sync u_core_reset (
@@ -829,6 +839,55 @@ module tb_csr #(
       $error("%s", what);
     end
   endfunction
+
+  // accesses of the core against those issued
+  // the access before the last also counts, since one abandoned by a register-domain reset can
+  // reach the core after software has issued the next
+  typedef struct packed {
+    logic write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+  } tb_access_t;
+
+  tb_access_t issued[2];
+  int unsigned issued_count;
+
+  function automatic bit same_access(tb_access_t a, tb_access_t b);
+    return a.write == b.write && a.addr == b.addr && a.strb == b.strb
+        && (!a.write || a.wdata == b.wdata);
+  endfunction
+
+  initial begin
+    issued_count = 0;
+    forever begin
+      @(posedge pclk);
+      if (apb.psel && !apb.penable) begin
+        issued[1] = issued[0];
+        issued[0] = '{apb.pwrite, apb.paddr, apb.pwrite ? apb.pwdata : 32'h0, apb.pstrb};
+        issued_count++;
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      tb_access_t carried;
+      bit known;
+      string what;
+      @(posedge clk);
+      if (core_rst_n && dut.acc_valid) begin
+        carried = '{dut.acc_write, dut.acc_addr, dut.acc_wdata, dut.acc_strb};
+        known   = issued_count > 0 && same_access(carried, issued[0]);
+        known |= issued_count > 1 && same_access(carried, issued[1]);
+        what = $sformatf("0x%04h, data 0x%08h, strobes 0x%h", carried.addr, carried.wdata,
+                         carried.strb);
+        if (carried.write) what = {"the core carried out a write of ", what, ", not issued"};
+        else what = {"the core carried out a read of ", what, ", not issued"};
+        check(known, what);
+      end
+    end
+  end
 
   task automatic core_cycles(int n);
     repeat (n) @(posedge clk);
@@ -1722,6 +1781,99 @@ module tb_csr #(
     test_reset_values();
   endtask
 
+  // reset sweeps, one core cycle a step
+  localparam int unsigned SWEEP_CYCLES = 48;
+
+  task automatic test_core_reset_sweep();
+    bit [15:0] addrs[] = '{ID, STATUS};
+    bit [31:0] values[] = '{32'h4C55_4254, 32'h0000_0001};
+    string what;
+    check(pclk_ratio == 4, "the sweep needs +PCLK_RATIO=4");
+    foreach (addrs[a]) begin
+      int answered;
+      int refused;
+      answered = 0;
+      refused  = 0;
+      for (int offset = 0; offset < SWEEP_CYCLES; offset++) begin
+        bit [31:0] data;
+        bit err;
+        bit abandoned;
+        @(posedge pclk);
+        fork
+          bus.transfer(1'b0, addrs[a], 0, 0, 1'b1, data, err, abandoned);
+          begin
+            repeat (offset) @(posedge clk);
+            #(CLK_HALF);
+            rst_n = 1'b0;
+            core_cycles(4);
+            @(posedge clk);
+            rst_n <= 1'b1;
+          end
+        join
+        what = $sformatf("read of 0x%04h with a core reset %0d core cycles after its setup",
+                         addrs[a], offset);
+        check(!abandoned && ((!err && data == values[a]) || (err && data == 0)), $sformatf(
+              "%s gave 0x%08h err %0d", what, data, err));
+        if (err) refused++;
+        else answered++;
+        wait_ready();
+      end
+      what = $sformatf("%0d answered and %0d refused", answered, refused);
+      $display("reads of 0x%04h under a core reset: %s", addrs[a], what);
+      check(answered > 0 && refused > 0, {"the sweep did not span the read, ", what});
+    end
+    model_reset();
+    test_reset_values();
+  endtask
+
+  task automatic test_reg_reset_sweep();
+    int kept;
+    int taken;
+    string what;
+    check(pclk_ratio == 4, "the sweep needs +PCLK_RATIO=4");
+    kept  = 0;
+    taken = 0;
+    for (int offset = 0; offset < SWEEP_CYCLES; offset++) begin
+      bit [31:0] data;
+      bit err;
+      bit abandoned;
+      bit [31:0] old_value;
+      bit [31:0] new_value;
+      old_value = model[int'(FLOW_ETHERTYPE)];
+      new_value = {16'h0, 16'(old_value) ^ 16'($urandom_range(16'hFFFF, 1))};
+
+      // a cleared request must not pass for the access before the write
+      expect_rd(FLOW_ETHERTYPE, old_value, "FLOW_ETHERTYPE before the write");
+      @(posedge pclk);
+      fork
+        bus.transfer(1'b1, FLOW_ETHERTYPE, new_value, 4'hF, 1'b1, data, err, abandoned);
+        begin
+          repeat (offset) @(posedge clk);
+          #(CLK_HALF);
+          apb.presetn = 1'b0;
+          repeat (2) @(posedge pclk);
+        end
+      join
+      apb.presetn <= 1'b1;
+      repeat (2) @(posedge pclk);
+
+      rd(FLOW_ETHERTYPE, data, err);
+      what =
+          $sformatf("write with a register-domain reset %0d core cycles after its setup", offset);
+      check(!err && (data == old_value || data == new_value), $sformatf(
+            "%s left 0x%08h err %0d", what, data, err));
+      if (data == new_value) taken++;
+      else kept++;
+      model[int'(FLOW_ETHERTYPE)] = data;
+    end
+    what = $sformatf("%0d kept and %0d taken", kept, taken);
+    $display("writes under a register-domain reset: %s", what);
+    check(kept > 0 && taken > 0, {"the sweep did not span the write, ", what});
+    expect_rd(ID, 32'h4C55_4254, "ID after the sweep");
+  endtask
+
+  string test_name;
+
   initial begin
     errors = 0;
     map = new();
@@ -1744,27 +1896,35 @@ module tb_csr #(
     lossless_drop = 1'b0;
 
     power_up();
-    test_reset_values();
-    test_refusals();
-    test_irq();
-    test_watermarks();
-    test_counters();
-    if ($test$plusargs("long")) test_counter_high_words();
-    test_histogram(37);
-    test_histogram(0);
-    test_preempt();
-    stage_force_err = STAGE_ERR_FULL;
-    begin
-      int error;
-      stage(1, 20'h9_0001, 32'h0000_0500, error);
-      check(error == int'(STAGE_ERR_FULL), "forced stage error not reported");
+    if ($value$plusargs("TEST=%s", test_name)) begin
+      case (test_name)
+        "core_reset_sweep": test_core_reset_sweep();
+        "reg_reset_sweep": test_reg_reset_sweep();
+        default: check(1'b0, {"unknown test ", test_name});
+      endcase
+    end else begin
+      test_reset_values();
+      test_refusals();
+      test_irq();
+      test_watermarks();
+      test_counters();
+      if ($test$plusargs("long")) test_counter_high_words();
+      test_histogram(37);
+      test_histogram(0);
+      test_preempt();
+      stage_force_err = STAGE_ERR_FULL;
+      begin
+        int error;
+        stage(1, 20'h9_0001, 32'h0000_0500, error);
+        check(error == int'(STAGE_ERR_FULL), "forced stage error not reported");
+      end
+      stage_force_err = STAGE_OK;
+      test_commits();
+      test_commit_errors();
+      test_apb_reset();
+      test_rw();
+      test_core_reset();
     end
-    stage_force_err = STAGE_OK;
-    test_commits();
-    test_commit_errors();
-    test_apb_reset();
-    test_rw();
-    test_core_reset();
 
     $display("%0d register transfers, %0d core cycles", bus.transfers, now);
     if (errors == 0) begin
