@@ -144,7 +144,7 @@ module lub_csr_regs
   logic [IRQ_W-1:0] irq_clear;
   logic [IRQ_W-1:0] irq_events;
 
-  localparam logic [APB_DATA_W-1:0] STAGE_DEST_MASK = 32'h80FF_7F03;
+  localparam logic [APB_DATA_W-1:0] STAGE_DEST_MASK = 32'h80F7_7F03;
   // the gate interrupts read zero in a build without the gates, as the gate registers do
   localparam logic [IRQ_W-1:0] IRQ_MASK = GATE_EN ? '1 : IRQ_W'((1 << IRQ_GATE) - 1);
 

@@ -1781,6 +1781,74 @@ module tb_csr #(
     test_reset_values();
   endtask
 
+  // writable registers and the word a write of ones leaves
+  typedef struct {
+    string name;
+    bit [15:0] base;
+    int count;
+    bit [15:0] stride;
+    bit [31:0] ones;
+  } tb_fields_t;
+
+  // alpha code 15 is stored as 9
+  localparam bit [31:0] ALPHA_CAPPED = 32'h0000_0091;
+
+  task automatic test_write_masks();
+    tb_fields_t fields[$];
+    int checked;
+    fields = '{
+        '{"IRQ_ENABLE", 16'h0024, 1, 0, 32'h0000_00FF},
+        '{"FLOW_ETHERTYPE", 16'h0030, 1, 0, 32'h0000_FFFF},
+        '{"LOSSLESS_CLASSES", 16'h0034, 1, 0, 32'h0000_00FF},
+        '{"HIST_BIN_WIDTH", 16'h0038, 1, 0, 32'h0000_FFFF},
+        '{"STAGE_KEY", 16'h0100, 1, 0, 32'h000F_FFFF},
+        '{"STAGE_DEST", 16'h0104, 1, 0, 32'h80F7_7F03},
+        '{"PORT_ENABLE", 16'h0120, 1, 0, 32'h0000_03FF},
+        '{"QUEUE_ENABLE0", 16'h0124, 1, 0, 32'hFFFF_FFFF},
+        '{"QUEUE_ENABLE1", 16'h0128, 1, 0, 32'hFFFF_FFFF},
+        '{"QUEUE_ENABLE2", 16'h012C, 1, 0, 32'h0000_FFFF},
+        '{"POOL_SIZE", 16'h0200, 4, 16'h4, 32'h0000_7FFF},
+        '{"HEADROOM_REGION", 16'h0210, 1, 0, 32'h0000_7FFF},
+        '{"RESV", 16'h0240, 16, 16'h4, 32'h0003_7FFF},
+        '{"POOL_WATERMARK", 16'h02C0, 4, 16'h4, 32'h0},
+        '{"MC_GROUP", 16'h0300, 64, 16'h4, 32'h0000_00FF},
+        '{"COPY_RESV", 16'h0400, 8, 16'h20, 32'h0000_07FF},
+        '{"COPY_HEADROOM", 16'h0404, 8, 16'h20, 32'h0000_07FF},
+        '{"COPY_LOSSY", 16'h0408, 8, 16'h20, 32'h0000_07FF},
+        '{"COPY_DROPS", 16'h0414, 8, 16'h20, 32'h0},
+        '{"PORT_CFG", 16'h1000, 10, 16'h40, 32'h00FF_073F},
+        '{"PORT_SHAPER_RATE", 16'h1004, 10, 16'h40, 32'h00FF_FFFF},
+        '{"PORT_SHAPER_BURST", 16'h1008, 10, 16'h40, 32'h000F_FFFF},
+        '{"PREEMPT", 16'h1800, 10, 16'h20, PREEMPT_EN ? 32'h0000_01FF : 32'h0},
+        '{"QUEUE_CFG", 16'h2000, 80, 16'h40, ALPHA_CAPPED},
+        '{"QUEUE_QUANTUM", 16'h2004, 80, 16'h40, 32'h0000_FFFF},
+        '{"QUEUE_SHAPER_RATE", 16'h2008, 80, 16'h40, 32'h00FF_FFFF},
+        '{"QUEUE_SHAPER_BURST", 16'h200C, 80, 16'h40, 32'h000F_FFFF},
+        '{"QUEUE_MIN", 16'h2010, 80, 16'h40, 32'h0003_7FFF},
+        '{"QUEUE_WATERMARK", 16'h201C, 80, 16'h40, 32'h0},
+        '{"PP_HEADROOM", 16'h4000, 80, 16'h10, 32'h0000_7FFF},
+        '{"PP_THRESH", 16'h4004, 80, 16'h10, 32'h7FFF_7FFF},
+        '{"HIST_BIN", 16'h5000, 128, 16'h4, 32'h0}
+    };
+
+    // watermarks, copy drops and bins are cleared by the write, as nothing counts here
+    checked = 0;
+    foreach (fields[f]) begin
+      for (int i = 0; i < fields[f].count; i++) begin
+        bit [15:0] addr;
+        string what;
+        addr = 16'(fields[f].base + fields[f].stride * i);
+        what = (fields[f].count > 1) ? $sformatf("%s[%0d]", fields[f].name, i) : fields[f].name;
+        wr(addr, 32'hFFFF_FFFF);
+        expect_rd(addr, fields[f].ones, {what, " after a write of ones"});
+        wr(addr, 32'h0);
+        expect_rd(addr, 32'h0, {what, " after a write of zeros"});
+        checked++;
+      end
+    end
+    $display("%0d registers written with ones and zeros", checked);
+  endtask
+
   // reset sweeps, one core cycle a step
   localparam int unsigned SWEEP_CYCLES = 48;
 
@@ -1898,6 +1966,7 @@ module tb_csr #(
     power_up();
     if ($value$plusargs("TEST=%s", test_name)) begin
       case (test_name)
+        "write_masks": test_write_masks();
         "core_reset_sweep": test_core_reset_sweep();
         "reg_reset_sweep": test_reg_reset_sweep();
         default: check(1'b0, {"unknown test ", test_name});

@@ -52,7 +52,7 @@ package tb_csr_pkg;
       add(16'h0038, ACC_RW, 4, 32'hFFFF);
       // staging and commit
       add(16'h0100, ACC_RW, 0, 32'h000F_FFFF);
-      add(16'h0104, ACC_RW, 0, 32'h80FF_7F03);
+      add(16'h0104, ACC_RW, 0, 32'h80F7_7F03);
       add(16'h0108, ACC_WO, 0, 0);
       add(16'h010C, ACC_RO, 0, 0);
       add(16'h0110, ACC_WO, 0, 0);
