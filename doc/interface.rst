@@ -209,9 +209,9 @@ Clocks and resets
 
 Both resets are active low, asserted asynchronously and released through a synchronizer inside their domain. No port accepts a transfer while the logic behind it is in reset.
 
-A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. Both gate control lists of every port are cleared and the gate registers return to their reset values, so every port's gates are off (GATE_CTRL.ENABLE clear) and the hold outputs are low. An egress frame cut by the reset, on either stream, ends without tlast, and the MAC must treat a core reset as an abort of both streams. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes, and STATUS.INIT_DONE is then set. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted in RX_ERRORS and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
+A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. Both gate control lists of every port are cleared and the gate registers return to their reset values, so every port's gates are off (GATE_CTRL.ENABLE clear) and the hold outputs are low. An egress frame cut by the reset, on either stream, ends without tlast, and the MAC must treat a core reset as an abort of both streams. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes. Ingress tready rises in the core cycle in which STATUS.INIT_DONE is set, and an access whose setup phase starts 4 or more register clock cycles after that cycle is carried out. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted as one frame in RX_FRAMES and RX_ERRORS, with the bytes of its last beat in RX_BYTES, and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
 
-A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration, counters and the gate schedules untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after a register-domain reset ends is carried out normally. After a core reset, accesses complete with PSLVERR and no effect until STATUS.INIT_DONE is set, and are carried out normally from then on.
+A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration, counters and the gate schedules untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after a register-domain reset ends is carried out normally.
 
 Ingress
 -------
@@ -232,7 +232,7 @@ A frame is a sequence of beats ending with tlast. Lengths count every byte whose
    * - oversize
      - The frame is longer than 9,216 bytes. The frame is closed as bad at the first beat that takes it past 9,216 bytes, and the rest of its beats are taken and dropped up to tlast.
 
-Ingress tready is low only during reset, initialization, or while the port's cell FIFO is full. The FIFOs are sized so that traffic within line rate never fills them.
+Ingress tready is low only during reset, initialization, or while the port's cell FIFO is full. The FIFOs are sized so that traffic within line rate never fills them. The cells of the ports of one direction leave their FIFOs one per cycle through a merge, on their way to classification, admission and the buffer. The merge wait of a frame is the number of cycles its last cell waits on that way, behind other cells or for a buffer write of its direction.
 
 Each frame takes the current epoch (register EPOCH) at its first beat and keeps it. The classification fields are read from the first 128 bytes. The EtherType is at byte 12, or at byte 16 when bytes 12 and 13 hold the VLAN tag 0x8100, in which case the PCP is bits 7:5 of byte 14. An untagged frame takes the port's PORT_CFG.DEFAULT_PRIO as its PCP. When the (inner) EtherType equals FLOW_ETHERTYPE, the 16-bit flow identifier is read big-endian from the two bytes that start FLOW_OFFSET bytes after the end of the EtherType, so at byte 14 + FLOW_OFFSET untagged and 18 + FLOW_OFFSET tagged. With the reset values (0xAEFE and 4) this is the eAxC field of an eCPRI header. A frame whose EtherType differs, or that ends before the identifier, has no flow identifier.
 
@@ -286,7 +286,7 @@ Every budget has a target and a carved amount (see Partition changes), and admis
 
 The accounting identity of a frame is fixed at its first cell: its queue, the pool of that queue, its group, ingress port and class, whether the class is lossless, and the queue's alpha code. A multicast frame is stored once and each of its cells is charged once, to the budgets of the queue of its lowest member port that is enabled under the frame's epoch, with the entry's class as priority. That queue is chosen before the copies are decided (see Multicast), so it stays the same when that member's copy is refused. The cells of a multicast frame are counted in MC_CELLS and in the QUEUE_DEPTH of no queue, so a member queue never shows cells that another port's copy still holds.
 
-When both directions decide a cell in the same cycle, the uplink is charged first, so two cells never take the last unit of one budget. A release reaches admission two cycles after the cell is read out or discarded. The exact cycle in which a budget frees up is therefore not visible at the ports, and a model must accept a drop decided against the occupancy of any of the last few cycles. A cell with no budget is dropped with the rest of its frame. The cells of that frame already written are returned, and the frame is never enqueued. A dropped lossless frame is counted, and sets IRQ_STATUS.LOSSLESS_DROP. Each cell's charge is recorded with it, and the same charge is returned when the cell is read out or discarded.
+When both directions decide a cell in the same cycle, the uplink is charged first, so two cells never take the last unit of one budget. A release reaches admission two cycles after the cell is read out or discarded. The exact cycle in which a budget frees up is therefore not visible at the ports, and a model must accept a drop decided against the occupancy of any of the last few cycles. A cell with no budget is dropped with the rest of its frame, and the frame is never enqueued. The walker returns the cells of such a frame, or of a bad frame, that were already written, after the frames and copies it took before (see Enables and flushes). Their budgets reach admission within 2 cycles per cell walked plus 24 cycles after the last beat of the frame is accepted. The merge wait of the frame is added to this, and so are the cycles in which the walker waits for a descriptor read behind a head refill, as for a flush. A dropped lossless frame is counted, and sets IRQ_STATUS.LOSSLESS_DROP. Each cell's charge is recorded with it, and the same charge is returned when the cell is read out or discarded.
 
 Lossless cells are never charged to shared space, so lossless occupancy never exceeds the minimums, reservations and headroom.
 
@@ -304,13 +304,13 @@ A pause-state bit set on an egress port stops new frames of that priority from b
 Queueing and egress
 -------------------
 
-A frame is stored whole before it is scheduled. It is enqueued in the cycle after its last cell is written, and frames of one queue leave in the order they were enqueued. Frames of one ingress port that go to one queue are enqueued in their arrival order, so per-flow order holds.
+A frame is stored whole before it is scheduled. It is enqueued in the cycle after its last cell is written, at most 8 cycles after its last beat is accepted plus its merge wait (see Ingress). Frames of one queue leave in the order they were enqueued. Frames of one ingress port that go to one queue are enqueued in their arrival order, so per-flow order holds.
 
 Each egress port has its own scheduler over its eight queues, which makes at most one selection per cycle. A selection names a queue and the stream that will carry its frame. A queue is eligible when it holds a frame, its priority is not paused, its gate is not closed (see Gate check), it is enabled, the port is enabled, it is on its configured stream (see Transmit streams), and (with SHAPER_EN) neither its shaper nor the port's shaper is negative. Queues with QUEUE_CFG.STRICT set are served first, highest priority first, on the express stream. The remaining queues of each stream share that stream by byte-deficit round robin. A queue is served while its deficit is positive, and the head frame's length is subtracted when it is selected. When no eligible queue of a stream has a positive deficit, the quantum of each queue of that stream is added to its deficit. Over a long window each backlogged queue therefore gets a share of its stream's bytes proportional to its quantum.
 
 A token-bucket shaper adds its rate (bytes per cycle, 16 fraction bits) every cycle up to its burst, and subtracts the frame length plus the port's WIRE_OVERHEAD when a frame is selected. A rate of zero turns the shaper off.
 
-The scheduler decides on backlogged queues, those holding at least one frame. The strict winner is the highest-priority backlogged eligible strict queue, and while its head frame is not yet ready for selection nothing else is selected on either stream. Among the other queues, the round robin of each stream starts its scan at the queue it served last on that stream, so that queue keeps its turn while its deficit stays positive. Deficits are kept per queue. They are signed, start at zero, and are updated in each cycle by exactly one of the rules below.
+The scheduler decides on backlogged queues, those holding at least one frame. The strict winner is the highest-priority backlogged eligible strict queue, and while its head frame is not yet ready for selection nothing else is selected on either stream. Among the other queues, the round robin of each stream starts its scan at the queue it served last on that stream, going up in priority and from 7 back to 0, and at priority 0 after a core reset. The queue served last thus keeps its turn while its deficit stays positive. Deficits are kept per queue. They are signed, start at zero, and are updated in each cycle by exactly one of the rules below.
 
 .. list-table::
    :header-rows: 1
@@ -328,7 +328,7 @@ The wire overhead is not charged to the deficit, so shares are in frame bytes. A
 
 A frame is started when its first cell is read. Each stream selects further lower-class frames only while the beats it still has to send are below its own look-ahead threshold of 8 beats. In a cycle where both streams could select a round-robin frame, the express stream selects. Lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Selected frames of a paused priority are not counted in the beats still to send. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A waiting frame holds back only later frames of its own queue, so the other priorities of the port are selected and started on either stream as if it were not there. Each stream starts its own frames. Among the selected frames of the queues on a stream that may start, a strict frame starts first, highest priority first, and the others start in round-robin order of their queues. A frame that has started is always sent whole on its stream.
 
-On egress, the beats of a frame are sent back to back on its stream while the MAC takes them. tkeep is all ones except on the last beat. tuser carries on the first beat of every frame, on either stream, the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535. Every frame of either stream is counted in the residence-time histogram. TX_FRAMES and TX_BYTES count the frames of the express stream, and TXP_FRAMES and TXP_BYTES those of the preemptable stream.
+On egress, the beats of a frame are sent back to back on its stream while the MAC takes the beats of the port's two streams together at no more than the port's line rate (see Residence time). A MAC that takes them faster can see tvalid low between two beats of a frame. tkeep is all ones except on the last beat. tuser carries on the first beat of every frame, on either stream, the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535. Every frame of either stream is counted in the residence-time histogram. TX_FRAMES and TX_BYTES count the frames of the express stream, and TXP_FRAMES and TXP_BYTES those of the preemptable stream.
 
 Transmit streams
 ~~~~~~~~~~~~~~~~
