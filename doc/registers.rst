@@ -16,7 +16,7 @@ Access rules
 * Counters are 64 bits wide and wrap. A read of the low word takes the whole counter in one core cycle, returns its low word and latches its high word. A read of the high word of any counter returns the latch, which is zero after a core reset. The latch is shared by all counters, so the low and high reads of one counter must be back to back.
 * A counter or histogram bin read in the core cycle of an event returns the value before that event, and the next read includes it. A value is never a mix of the two.
 * Registers marked *staged* hold a shadow value that takes effect only through a commit (see Reconfiguration). Reading them returns the shadow value.
-* With MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN or GATE_EN at 0, the registers of that feature read as zero and ignore writes, without error. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH, the histogram bins, the preemption registers and every offset of the gate window, listed or not.
+* With MCAST_EN, SHAPER_EN, HIST_EN, PREEMPT_EN or GATE_EN at 0, the registers of that feature read as zero and ignore writes. These are MC_GROUP, MC_CELLS, the multicast copy registers, PP_COPIES, the four shaper registers of ports and queues, HIST_BIN_WIDTH, the histogram bins, the preemption registers and every offset of the gate window, listed or not. Whether a write to a read-only register of a removed feature completes with PSLVERR is free. It has no effect. A write to any other of these registers completes without error.
 
 Global registers
 ----------------
@@ -338,7 +338,7 @@ Port p (0 to 9) has a block of 64 bytes at 0x1000 + 0x40 p.
      - RX_BYTES
      - RO
      - 0
-     - Counter: bytes of the frames received.
+     - Counter: bytes of the frames received. An oversize frame counts 9,216 bytes.
    * - 0x20
      - RX_ERRORS
      - RO
@@ -348,7 +348,7 @@ Port p (0 to 9) has a block of 64 bytes at 0x1000 + 0x40 p.
      - RX_DROPS
      - RO
      - 0
-     - Counter: frames of the port dropped by admission or classification. A bad frame that reached admission is counted here as well as in RX_ERRORS.
+     - Counter: frames of the port dropped by admission or classification. Every bad frame is counted here as well as in RX_ERRORS. The fragment discarded after a core reset is not.
    * - 0x30
      - TX_FRAMES
      - RO
@@ -458,7 +458,7 @@ Queue q (0 to 79) has a block of 64 bytes at 0x2000 + 0x40 q.
      - DROP_FRAMES
      - RO
      - 0
-     - Counter: unicast frames dropped by admission whose outcome names the queue. A multicast frame dropped by admission counts in no queue, only in RX_DROPS of its ingress port.
+     - Counter: dropped frames whose entry names the queue as their unicast destination, whether they were dropped for lack of a budget, at classification or as bad frames. A dropped multicast frame counts in no queue, only in RX_DROPS of its ingress port.
    * - 0x38
      - ENQ_BYTES
      - RO
@@ -488,7 +488,7 @@ Ingress port-priority i = 8 p + c (port p, class c) has a block of 16 bytes at 0
      - PP_THRESH
      - RW
      - 0x0100_0200
-     - [14:0] XOFF threshold, [30:16] XON threshold, in cells for the cell state and in copies for the copy state.
+     - [14:0] XOFF threshold, [30:16] XON threshold, in cells for the cell state and in copies for the copy state. Software keeps the XON threshold between 1 and the XOFF threshold.
    * - 0x8
      - PP_CELLS
      - RO
@@ -557,7 +557,7 @@ Port p (0 to 9) has a block of 512 bytes at 0x6000 + 0x200 p, in the gate window
    * - 0x01C
      - OPER_STATE
      - RO
-     - 0
+     - 0x00FF_0000
      - [4:0] ENTRY, the current entry of the operating list. [8] RUNNING, an operating list runs. [9] HOLD, the hold output. [10] STEP_PENDING, a restart after a time step is pending. [23:16] GATES, the gate states now as the gate check sees them.
    * - 0x020
      - OPER_BASE_LO
