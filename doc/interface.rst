@@ -209,7 +209,7 @@ Clocks and resets
 
 Both resets are active low, asserted asynchronously and released through a synchronizer inside their domain. No port accepts a transfer while the logic behind it is in reset.
 
-A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. Both gate control lists of every port are cleared and the gate registers return to their reset values, so every port's gates are off (GATE_CTRL.ENABLE clear) and the hold outputs are low. An egress frame cut by the reset, on either stream, ends without tlast, and the MAC must treat a core reset as an abort of both streams. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes. Ingress tready rises in the core cycle in which STATUS.INIT_DONE is set, and an access whose setup phase starts 4 or more register clock cycles after that cycle is carried out. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted as one frame in RX_FRAMES and RX_ERRORS, with the bytes of its last beat in RX_BYTES, and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
+A core reset clears every queue, counter, table and register, and returns the epoch to 0. Frames in flight are lost. Both gate control lists of every port are cleared and the gate registers return to their reset values, so every port's gates are off (GATE_CTRL.ENABLE clear) and the hold outputs are low. An egress frame cut by the reset, on either stream, ends without tlast, and the MAC must treat a core reset as an abort of both streams. After the reset the core runs an initialization pass of about 1,100 cycles, or about 300 cycles in a build with MCAST_EN at 0, which has no read counts to clear. Ingress tready and egress tvalid stay low until it completes. Ingress tready rises in the core cycle in which STATUS.INIT_DONE is set, and an access whose setup phase starts 4 or more register clock cycles after that cycle is carried out. The MAC may have been in the middle of a frame when the reset came, and the stream has no start-of-frame flag, so after every core reset each ingress port discards the beats it receives up to and including the first beat with tlast. That fragment is counted as one frame in RX_FRAMES and RX_ERRORS, with its bytes in RX_BYTES (9,216 when it is longer), and produces no cell. Software or the MAC must therefore expect the first frame on each port after a core reset to be discarded, unless the MAC was idle and sends a short frame first.
 
 A register-domain reset alone abandons the APB access in progress and leaves traffic, configuration, counters and the gate schedules untouched. If the access had already reached the core, the core completes it and discards the response. While the core is in reset or initializing, an APB access completes with PSLVERR and has no effect. An access in the first cycle after a register-domain reset ends is carried out normally.
 

@@ -79,7 +79,7 @@ Global registers
      - IRQ_ENABLE
      - RW
      - 0
-     - [7:0] enables of the IRQ_STATUS bits. ``irq_o`` is high while any enabled status bit is set.
+     - [7:0] enables of the IRQ_STATUS bits. ``irq_o`` is high while any enabled status bit is set. With GATE_EN at 0, bits 7 to 4 read as zero and ignore writes.
    * - 0x0030
      - FLOW_ETHERTYPE
      - RW
@@ -458,7 +458,7 @@ Queue q (0 to 79) has a block of 64 bytes at 0x2000 + 0x40 q.
      - DROP_FRAMES
      - RO
      - 0
-     - Counter: dropped frames whose entry names the queue as their unicast destination, whether they were dropped for lack of a budget, at classification or as bad frames. A dropped multicast frame counts in no queue, only in RX_DROPS of its ingress port.
+     - Counter: unicast frames dropped for lack of a budget, in the queue they were charged to. Frames dropped at classification and bad frames count only in RX_DROPS. A dropped multicast frame counts in no queue.
    * - 0x38
      - ENQ_BYTES
      - RO
