@@ -428,7 +428,7 @@ The hardest units have testbenches of their own, each with an independent model 
    * - cls_basic, cls_basic_seed2
      - Colliding keys filling a bucket and overflowing into the CAM, a full CAM, stage, abort and replay, lookups under both banks.
    * - qm_ul, qm_dl, qm_ul_full, qm_dl_full, qm_dl_mcast, qm_dl_mcast_slots, qm_dl_mcast_slots16, qm_dl_mcast_full
-     - Random enqueue, dequeue, discard and flush at small and full size, with and without multicast copies, and random remap holds, some of which take only a set of PCPs: no cell on two lists, every cell returned, and the budget of every copy returned once on its own port with its own charge after the copy has been taken or flushed.
+     - Random enqueue, dequeue, discard and flush at small and full size, with and without multicast copies, and random remap holds, some of which take only a set of PCPs, and drops for lack of a budget, at classification (disabled queue or port, queue of the other direction) and of bad frames, of which only the good unicast frames dropped for lack of a budget are counted in their queue: no cell on two lists, every cell returned, and the budget of every copy returned once on its own port with its own charge after the copy has been taken or flushed.
    * - qm_count_share, qm_count_share_full
      - The read counts at 64 cells and at full size under a release in every cycle while the walker sends a cell in every cycle: the walker never waits, both lanes meet on one cell in one cycle and in consecutive cycles, every cell is freed once, with its charge, within 8 cycles of its last read.
    * - recfg_holds
@@ -439,6 +439,10 @@ The hardest units have testbenches of their own, each with an independent model 
      - A remap fence passes only once the frames it counts have ended on the wire, been returned or been flushed. Twelve frames of the old queue are selected and not ended at once, two leave in one cycle, a later commit flushes the two never selected, and the last frame is held on the wire for 300 cycles. The hold ends within 4 cycles of the last end.
    * - adm_smoke, buf_conflicts, merge_backpressure, sched_drr, sched_drr_no_shaper, tx_ul, tx_dl, csr_regs, csr_counter_words, csr_regs_no_preempt
      - Admission budgets and charges, multicast copy budgets (reservation, headroom with the copy XOFF state and its hysteresis, lossy threshold, a lossless copy admitted while lossy copies are at their threshold, refusals and their interrupt pulses, copies returned by a bad frame, a port held at 1,024 copies, the reservation raised while lossy copies hold the descriptors, the copy state set by the XOFF threshold alone, and a port at the reset copy budgets fed by both DU ports, with no lossless copy refused while its port-priority's copy state is clear), bank conflicts and write holds, merge order under backpressure, deficit round robin and shapers, the read engine and egress unpacking, the register file and counter words, the preemption registers with frames of both streams of every port counted in one cycle, and the same registers reading zero in a build without preemption, and the application of a commit that disables the new queue of a standing remap hold, which waits until the hold has ended, while a commit that disables another queue does not.
+   * - csr_core_reset_sweep, csr_reg_reset_sweep
+     - The register bridge with the register clock at four core periods, its edges off the core edges. A core reset swept over 48 core cycles across reads of ID and STATUS: each read returns its value with OKAY or zero with PSLVERR. A register-domain reset swept over 48 core cycles across a write of FLOW_ETHERTYPE: the register keeps its old value or takes the whole write, and a monitor at the register file sees only accesses that software issued, whole. The simulator clears every register of a domain at once, so a write with only part of its payload cleared cannot be produced.
+   * - csr_write_masks, csr_write_masks_no_preempt
+     - Every register of the register file written with all ones and then all zeros and read back against the field masks typed in from the register map, with and without preemption. The gate window is decoded by lub_gate and is not covered here.
    * - adm_drop_pulses
      - A one-cell lossless frame without budget dropped in each direction in every cycle for 70,000 cycles, then none: the lossless-drop output against a model of its pulse queue in every cycle, through the limit of the pending count and the drain of the pulses after the last drop.
    * - tx_dl_copies
@@ -447,8 +451,8 @@ The hardest units have testbenches of their own, each with an independent model 
      - Frames of strict priority 6 selected on port 0 behind a stopped sink, then priority 6 paused for 4,000 cycles while priorities 5 and 0 of the port stay backlogged: the port carries them at 95 % of line rate or more, no frame of priority 6 starts, and priority 6 drains in its order once the pause lifts.
    * - ram_*
      - Each RAM wrapper size of the design built from the platform's macro models against the behavioural wrapper.
-   * - gate_unit_regs, gate_unit_run, gate_unit_cut, gate_unit_change_future, gate_unit_change_past, gate_unit_change_refused, gate_unit_step_back, gate_unit_step_forward, gate_unit_hold, gate_unit_relief, gate_unit_rate, gate_unit_overruns, gate_unit_all_ports, gate_unit_all_ports_seed14, gate_unit_reset
-     - lub_gate against a model of each port's schedule written from the interface specification, checked on all ten ports in every cycle: the registers and their access rules, lists with cut and extended entries, change times and refusals, steps, hold (the list of review row G4 among them), relief, RATE and ALLOWANCE writes, overrun counts and events, and a core reset under a running schedule. The view may lag the time of day by the pipeline the specification allows and be lower than the model by its margin, and is never higher.
+   * - gate_unit_regs, gate_unit_run, gate_unit_cut, gate_unit_change_future, gate_unit_change_past, gate_unit_change_refused, gate_unit_change_cancel, gate_unit_step_back, gate_unit_step_forward, gate_unit_hold, gate_unit_hold_disable, gate_unit_relief, gate_unit_rate, gate_unit_overruns, gate_unit_all_ports, gate_unit_all_ports_seed14, gate_unit_reset
+     - lub_gate against a model of each port's schedule written from the interface specification, checked on all ten ports in every cycle: the registers and their access rules, lists with cut and extended entries, change times and refusals, steps, hold (the list of review row G4 among them), relief, RATE and ALLOWANCE writes, overrun counts and events, and a core reset under a running schedule. gate_unit_change_cancel clears ENABLE under a pending change (with and without a refused second request, before its change time is known and while its pass waits behind other ports), under a pending restart and with nothing pending, and checks CODE, PENDING and CHANGE_TIME. gate_unit_hold_disable clears ENABLE under a held window, under the rise ahead of one and after ACTIVE fell and rose, with assertions on. The view may lag the time of day by the pipeline the specification allows and be lower than the model by its margin, and is never higher.
 
 Formal proofs
 -------------
