@@ -14,6 +14,7 @@ proc ports_matching {ports patterns} {
 # core and register clocks, 400 MHz at most (times in ps)
 set core_period 2500
 set apb_period 2500
+set uncertainty 50
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 
 # Port delays count from the clock at the registers of the neighbouring units. Synthesis gives them
@@ -31,7 +32,7 @@ if {[llength $apb_clock_port] > 0} {
   # the two domains meet only through synchronizer wrappers
   set_clock_groups -asynchronous -group {core_clk core_io} -group {apb_clk apb_io}
 }
-set_clock_uncertainty 50 [all_clocks]
+set_clock_uncertainty $uncertainty [all_clocks]
 
 # port timing as shares of the period
 set apb_names {presetn_i paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i* prdata_o* pready_o pslverr_o}
@@ -60,16 +61,22 @@ proc port_clock {virtual_clock clock} {
 }
 set core_reference [port_clock core_io core_clk]
 
+# The hold check of an output asks its data to change no sooner than the uncertainty less the
+# minimum output delay after the clock. The minimum input delay is held to that time, so that the
+# hold checks of the driving and the receiving unit together cover the path between their registers.
+set output_min 0
+set input_min [expr {$uncertainty - $output_min}]
+
 set_input_delay -max [expr {0.3 * $core_period}] {*}$core_reference $core_inputs
-set_input_delay -min [expr {0.05 * $core_period}] {*}$core_reference $core_inputs
+set_input_delay -min $input_min {*}$core_reference $core_inputs
 set_output_delay -max [expr {0.3 * $core_period}] {*}$core_reference $core_outputs
-set_output_delay -min 0 {*}$core_reference $core_outputs
+set_output_delay -min $output_min {*}$core_reference $core_outputs
 if {[llength $apb_clock_port] > 0} {
   set apb_reference [port_clock apb_io apb_clk]
   set_input_delay -max [expr {0.3 * $apb_period}] {*}$apb_reference $apb_inputs
-  set_input_delay -min [expr {0.05 * $apb_period}] {*}$apb_reference $apb_inputs
+  set_input_delay -min $input_min {*}$apb_reference $apb_inputs
   set_output_delay -max [expr {0.3 * $apb_period}] {*}$apb_reference $apb_outputs
-  set_output_delay -min 0 {*}$apb_reference $apb_outputs
+  set_output_delay -min $output_min {*}$apb_reference $apb_outputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
