@@ -28,9 +28,6 @@ set apb_clock_port [ports_matching [all_inputs] pclk_i]
 if {[llength $apb_clock_port] > 0} {
   create_clock -name apb_clk -period $apb_period $apb_clock_port
   create_clock -name apb_io -period $apb_period
-
-  # the two domains meet only through synchronizer wrappers
-  set_clock_groups -asynchronous -group {core_clk core_io} -group {apb_clk apb_io}
 }
 set_clock_uncertainty $uncertainty [all_clocks]
 
@@ -81,6 +78,23 @@ if {[llength $apb_clock_port] > 0} {
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
+
+# clock-domain crossings
+if {[llength $apb_clock_port] > 0} {
+  set core_clocks [get_clocks {core_clk core_io}]
+  set apb_clocks [get_clocks {apb_clk apb_io}]
+
+  # A request leaves the register side with its write flag, address, data and strobes on one edge
+  # of pclk_i, and an acknowledge leaves the core side with its read data and error on one edge of
+  # clk_i. The receiving side sees the flag through its two-register synchronizer no sooner than one
+  # of its own periods after that edge. Every crossing path, the synchronizer inputs included, is
+  # therefore held to one period of the receiving clock, without clock latency because the clocks
+  # keep no phase to each other, and is not checked for hold.
+  set_max_delay -ignore_clock_latency $core_period -from $apb_clocks -to $core_clocks
+  set_max_delay -ignore_clock_latency $apb_period -from $core_clocks -to $apb_clocks
+  set_false_path -hold -from $apb_clocks -to $core_clocks
+  set_false_path -hold -from $core_clocks -to $apb_clocks
+}
 
 # resets are asserted asynchronously and released through the reset synchronizers
 set_false_path -from [ports_matching $inputs {rst_ni presetn_i}]
