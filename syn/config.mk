@@ -42,6 +42,9 @@ export ROUTE_HOLD_SLACK_MARGIN ?= $(HOLD_SLACK_MARGIN)
 # macro pins on the M4 and M5 tracks
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_align.tcl
 
+# reset inputs timed once the repair after placement has buffered them
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+
 # The register files keep 0.072 um between their M4 pins and their own M4 power straps, but 131 of
 # the 521 pins of fakeram7_64x256 come to 0.060 um of a strap, where M4 keeps 0.072 um from wide
 # metal. The rounds of the router are held to eight on the units built from macros, and the exact

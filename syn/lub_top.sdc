@@ -96,5 +96,25 @@ if {[llength $apb_clock_port] > 0} {
   set_false_path -hold -from $core_clocks -to $apb_clocks
 }
 
-# resets are asserted asynchronously and released through the reset synchronizers
-set_false_path -from [ports_matching $inputs {rst_ni presetn_i}]
+# resets
+set reset_inputs [ports_matching $inputs {rst_ni presetn_i}]
+
+# A reset synchronizer (the registers of its instance u_sync) takes its reset port in
+# asynchronously and releases it on its own clock, so the paths into its clears are not timed.
+set synchronizer_clears {}
+foreach pin [all_registers -async_pins] {
+  set name [get_full_name $pin]
+  if {[string match {u_sync.*} $name] || [string match {*.u_sync.*} $name]} {
+    lappend synchronizer_clears $pin
+  }
+}
+if {[llength $synchronizer_clears] > 0} {
+  set_false_path -to $synchronizer_clears
+}
+
+# The reset of a unit comes from the register of the core reset synchronizer and reaches every
+# clear of the unit on one net, which stays unbuffered until the repair after placement. Resets are
+# therefore left out of timing up to there, as the one net would miss the clock by far and
+# synthesis would relax the whole clock for it. The layout takes this exception back before the
+# clock tree and times the release like any other input.
+set_false_path -from $reset_inputs

@@ -6,7 +6,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
+CROSSINGS = (("apb_clk", "core_clk"), ("core_clk", "apb_clk"))
 
 
 def blocks(text):
@@ -16,10 +17,10 @@ def blocks(text):
     return found
 
 
-def worst_slack(block):
+def row_slacks(lines):
     # rows of the end format: endpoint, required, arrival, slack
     slacks = []
-    for line in block.splitlines():
+    for line in lines:
         words = [word for word in line.split() if word not in ("(VIOLATED)", "(MET)")]
         try:
             numbers = [float(word) for word in words[-3:]]
@@ -27,11 +28,46 @@ def worst_slack(block):
             continue
         if len(words) >= 4:
             slacks.append(numbers[-1])
+    return slacks
+
+
+def worst_slack(block):
+    slacks = row_slacks(block.splitlines())
     if slacks:
         return f"{min(slacks):.1f}"
     if "No paths found" in block:
         return "no path"
     return None
+
+
+def crossing_slack(found):
+    # late checks between the two clocks at both corners; an early one is a fault of the constraints
+    if "clocks" not in found:
+        return None
+    if "apb_clk" not in found["clocks"].split():
+        return "one clock"
+    slacks = []
+    for corner in CORNERS:
+        for source, target in CROSSINGS:
+            block = found.get(f"corner {corner} {source} to {target}")
+            if block is None:
+                return None
+            late = []
+            early = []
+            rows = late
+            for line in block.splitlines():
+                if line.startswith("max_delay/"):
+                    rows = late
+                elif line.startswith("min_delay/"):
+                    rows = early
+                rows.append(line)
+            if row_slacks(early):
+                return "hold checked"
+            late_slacks = row_slacks(late)
+            if not late_slacks:
+                return "no path"
+            slacks.extend(late_slacks)
+    return f"{min(slacks):.1f}"
 
 
 def route_faults(unit_dir, unit):
@@ -74,6 +110,7 @@ def unit_row(pnr_dir, unit):
     for corner in CORNERS:
         for check in CHECKS:
             row[f"{corner} {check}"] = worst_slack(found.get(f"corner {corner} {check}", ""))
+    row["crossing"] = crossing_slack(found)
     area = re.search(r"Design area ([\d.]+) \S+ ([\d.]+)% utilization", found.get("area", ""))
     row["area"] = area.group(1) if area else None
     row["utilization"] = f"{area.group(2)} %" if area else None
@@ -93,13 +130,15 @@ def main():
         sys.exit("usage: pnr_report.py PNR_DIR JOB ..")
     pnr_dir = Path(sys.argv[1])
     columns = ["unit"] + [f"{c} {k}" for c in CORNERS for k in CHECKS]
-    columns += ["area", "utilization", "route faults", "parasitics", "equivalence", "proof s"]
+    columns += ["crossing", "area", "utilization", "route faults", "parasitics", "equivalence", "proof s"]
     rows = [unit_row(pnr_dir, unit) for unit in sys.argv[2:]]
     widths = [max(len(column), *(len(row[column] or "missing") for row in rows)) for column in columns]
     print("  ".join(column.ljust(width) for column, width in zip(columns, widths)))
     complete = True
     proved = True
     met = True
+    resets = True
+    crossings = True
     for row in rows:
         print("  ".join((row[column] or "missing").ljust(width) for column, width in zip(columns, widths)))
         complete = complete and all(row[column] is not None for column in columns)
@@ -109,14 +148,26 @@ def main():
                 slack = row[f"{corner} {check}"]
                 if slack not in (None, "no path") and float(slack) < 0:
                     met = False
+                # every unit releases the clears of its registers from its reset input
+                if check in ("recovery", "removal") and slack == "no path":
+                    resets = False
+        crossing = row["crossing"]
+        if crossing in ("no path", "hold checked"):
+            crossings = False
+        elif crossing not in (None, "one clock") and float(crossing) < 0:
+            met = False
     print("slack in ps, area in um2 (cells and macros, fillers aside), proof time in s")
     if not complete:
         print("pnr report: a figure is missing, so a layout or its report did not run to the end")
     if not proved:
         print("pnr report: a routed netlist is not proved equal to its source")
     if not met:
-        print("pnr report: a layout misses setup or hold")
-    sys.exit(0 if complete and proved and met else 1)
+        print("pnr report: a layout misses setup, hold, recovery or removal")
+    if not resets:
+        print("pnr report: a layout does not time the release of its reset")
+    if not crossings:
+        print("pnr report: a crossing between the clocks is not bounded, or is checked for hold")
+    sys.exit(0 if complete and proved and met and resets and crossings else 1)
 
 
 if __name__ == "__main__":
