@@ -237,6 +237,33 @@ The bound for a lossless frame is 40 cycles from its last beat in to its first b
 
 The uplink merge wait is that of eight RU ports closing 16 cells in two cycles. On the downlink two DU ports that end 129-byte frames in the same cycles close four cells in two cycles, so the last of them waits at most three cycles in the merge. The copies of a multicast frame are linked to their queues in one cycle, and the read engine accepts one selection per cycle, so the last of eight copies is selected seven cycles after the first. The first reads of the copies follow in the same order, because the engine's round robin favours the port after the one it served last, so the continuing reads of the copies already started do not come between them. All copies read the same bank, and a retried read holds the engine for a cycle. Since a tie between the directions alternates, at most every other copy is retried, which adds up to three cycles for the copies ahead of the last. The remaining margin is 4 cycles on the uplink and 6 on the downlink.
 
+Timing constraints
+------------------
+
+The core clock (``clk_i``) and the register clock (``pclk_i``) each have a period of 2,500 ps and an uncertainty of 50 ps. The same constraints serve the synthesis of the whole design and the layout of each unit alone, so a unit other than lub_csr has the core clock only.
+
+Every port is timed against the clock of its side with the delays below. In synthesis they count from ideal virtual clocks of the same periods. In the layout of a unit they count from the clock as it arrives at one register of the unit at each corner, because the registers of its neighbours sit behind a tree like its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Value (ps)
+   * - Maximum input delay
+     - 750
+   * - Minimum input delay
+     - 50
+   * - Maximum output delay
+     - 750
+   * - Minimum output delay
+     - 0
+
+The hold check of an output asks its data to change no sooner than the uncertainty, less the minimum output delay, after the clock. The minimum input delay is that time, so the hold checks of two units that meet at a port together cover the path between their registers.
+
+The reset inputs are asserted asynchronously. A reset synchronizer takes its reset input in without a timing check and releases it on its own clock, which holds for ``rst_ni`` and ``presetn_i`` at the top level and for ``presetn_i`` in lub_csr. In a unit laid out alone, ``rst_ni`` is the released core reset, which one register of the core reset synchronizer drives to every clear of the unit within a cycle. It is timed like any other input, and its release is checked for recovery and removal at both corners. Its net has no buffers until the repair after placement, so synthesis and placement leave the resets untimed, and the layout times them from the clock tree on.
+
+In lub_csr a request crosses from the register clock to the core clock with its write flag, address, data and strobes, and an acknowledge crosses back with its read data and error. Each flag leaves its register on the same edge as its payload, and the receiving side sees it through a two-register synchronizer no sooner than one period of its own clock later. Every path between the two clocks, the synchronizer inputs included, is therefore held to one period of the receiving clock (2,500 ps), counted without clock latency, and no hold is checked between the clocks.
+
 Synthesis
 ---------
 
