@@ -24,7 +24,7 @@ export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.60
 
 # units with more ports than every second M4 and M5 track of the die edge has places for
-PIN_DENSE_UNITS = lub_adm lub_recfg lub_csr
+PIN_DENSE_UNITS = lub_adm lub_recfg lub_csr lub_tx
 ifneq ($(filter $(DESIGN_NAME),$(PIN_DENSE_UNITS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
