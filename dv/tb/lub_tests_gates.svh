@@ -691,7 +691,10 @@ class lub_test_gate_step_forward extends lub_test_gate;
     env.gate_read(4, GateOperState, unused_data);
     wait_change(4);
     wait_change(8);
-    env.tod_step(3_000_000_000);
+
+    // sized, since Verilator keeps an unsized literal above 2**31 - 1 at 32 bits and reads it
+    // as a negative int
+    env.tod_step(64'd3_000_000_000);
     random_to(8, 8'hFF, 20);
     wait_change(4);
     wait_change(8);
