@@ -39,7 +39,7 @@ The top module ``tb`` instantiates ``lub_top`` with the four build parameters, a
    * - ``lub_env``
      - Builds and starts the components, resets, register calls checked against the model, configuration plans, drain, counter and empty-buffer checks, and a watchdog that stops a run after 20,000 cycles without progress or past its cycle limit.
 
-Each frame carries the ingress port and a unique frame number in its source MAC address, so that every egress frame is matched to its stimulus. After every core reset each ingress driver sends one short frame first, which the model expects to be discarded and counted in RX_ERRORS.
+Each frame carries the ingress port and a unique frame number in its source MAC address, so that every egress frame is matched to its stimulus. After every core reset each ingress driver sends one short frame first, of 16 bytes on an RU port and 64 bytes on a DU port unless the test sets another size. The scoreboard takes the first frame that ends on a port after a core reset as the fragment that the port discards, and counts it as one frame in RX_FRAMES and RX_ERRORS with up to 9,216 of its bytes in RX_BYTES.
 
 MAC merge sublayer
 ------------------
@@ -107,7 +107,7 @@ Where the order is free
 
 The interface specification leaves some outcomes open, and the model then accepts any of them.
 
-* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. When both epochs place a copy on the port of its first copy, that choice can be wrong, so a later copy on a port that only the other epoch names moves the frame to the other epoch, and so does the counter check when the frame has sent every copy of the other epoch and not of its own. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy or drops it at classification, when the copy may have been refused, or when the frame has sent no copy and admission may have dropped it. Such a frame with no copy sent also counts in RX_DROPS either way, and in DROP_FRAMES of a unicast queue that it names.
+* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. When both epochs place a copy on the port of its first copy, that choice can be wrong, so a later copy on a port that only the other epoch names moves the frame to the other epoch, and so does the counter check when the frame has sent every copy of the other epoch and not of its own. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy or drops it at classification, when the copy may have been refused, or when the frame has sent no copy and admission may have dropped it. Such a frame with no copy sent also counts in RX_DROPS either way, and in DROP_FRAMES of its queue when it is unicast.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
 * A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves, until a later frame of its ingress port leaves its queue before it, which shows it refused, or, after a drain, until it is settled as refused. The copy tests check exact counts that their own stimulus gives.
 * A frame that has sent one copy was admitted, so a drain waits for its other copies that were not possibly refused, whatever the model expected of its admission. A drain also waits for a copy that may have been refused and for a frame that admission may have dropped and that has sent no copy, until every port they may leave has taken no beat for 1,024 cycles, because a port idles for a cycle or two between frames.
@@ -123,7 +123,7 @@ The interface specification leaves some outcomes open, and the model then accept
 * A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queues pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked on every egress port, for the copies of a multicast destination as for unicast frames.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
-* Counters that the specification leaves open take a range: RX_FRAMES and RX_BYTES may include the discarded fragment after a reset, RX_BYTES of an oversize frame may stop at the cut and that of a tkeep-fault frame at the fault, and RX_DROPS and DROP_FRAMES may count bad frames that reached admission and classification drops of a unicast entry.
+* RX_BYTES of a frame with a tkeep fault may stop at the fault.
 
 Tests
 -----

@@ -822,10 +822,12 @@ class lub_env;
     foreach (expected_ports[p]) begin
       if (!ports[p]) continue;
       check_counter(port_reg(p, PortRxFrames), expected_ports[p].rx_frames,
-                    expected_ports[p].rx_frames + scoreboard.resync_frames[p], "RX_FRAMES", p);
+                    expected_ports[p].rx_frames, "RX_FRAMES", p);
+
+      // the count of a frame with a tkeep fault may stop at the fault
       check_counter(port_reg(p, PortRxBytes),
-                    expected_ports[p].rx_bytes - scoreboard.oversize_excess[p],
-                    expected_ports[p].rx_bytes + scoreboard.resync_bytes[p], "RX_BYTES", p);
+                    expected_ports[p].rx_bytes - scoreboard.keep_fault_bytes[p],
+                    expected_ports[p].rx_bytes, "RX_BYTES", p);
       check_counter(port_reg(p, PortRxErrors), expected_ports[p].rx_errors,
                     expected_ports[p].rx_errors, "RX_ERRORS", p);
       check_counter(port_reg(p, PortRxDrops), expected_ports[p].rx_drops,

@@ -246,9 +246,9 @@ function automatic lub_frame make_frame(int port, int size, bit has_vlan, int pc
 endfunction
 
 // the short frame sent after a core reset, which the port discards
-function automatic lub_frame make_resync_frame(int port);
+function automatic lub_frame make_resync_frame(int port, int size);
   lub_frame frame;
-  frame = make_frame(port, port < 8 ? 16 : 64, 1'b0, 0, 1'b0, 0);
+  frame = make_frame(port, size, 1'b0, 0, 1'b0, 0);
   frame.resync = 1'b1;
   return frame;
 endfunction

@@ -10,6 +10,7 @@ class lub_ingress_driver;
   lub_frame frames[$];
   bit busy;
   bit resync_due;
+  int resync_size;
   longint next_start;
   longint beats_sent;
   longint frames_sent;
@@ -25,6 +26,7 @@ class lub_ingress_driver;
     honor_xoff = 1'b0;
     default_prio = 3'd0;
     next_start = 0;
+    resync_size = port < 8 ? 16 : 64;
   endfunction
 
   function void put(lub_frame frame);
@@ -54,7 +56,7 @@ class lub_ingress_driver;
       busy = 1'b1;
       if (resync_due) begin
         resync_due = 1'b0;
-        frame = make_resync_frame(port);
+        frame = make_resync_frame(port, resync_size);
       end else begin
         frame = frames.pop_front();
       end

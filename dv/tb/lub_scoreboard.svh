@@ -114,9 +114,8 @@ class lub_scoreboard;
   longint queue_frames[NumQueues];
   int lossless_drops;
   int admission_drops;
-  int resync_frames[NumPorts];
-  longint resync_bytes[NumPorts];
-  longint oversize_excess[NumPorts];
+  bit resync_due[NumPorts];
+  longint keep_fault_bytes[NumPorts];
   int bad_frames[NumPorts];
 
   longint histogram[NumPrios][16];
@@ -174,6 +173,10 @@ class lub_scoreboard;
     active.delete(frame.id);
     sent[frame.id] = frame;
     if (frame.cut) return;
+
+    // the first frame to end on a port after a core reset is the one the port discards
+    frame.resync = resync_due[frame.port];
+    resync_due[frame.port] = 1'b0;
     if (window_open) pending.push_back(frame);
     else process(frame);
   endfunction
@@ -360,6 +363,7 @@ class lub_scoreboard;
     foreach (egress_busy[p, s]) egress_busy[p][s] = 1'b0;
     recent_ends.delete();
     foreach (histogram[c, b]) histogram[c][b] = 0;
+    foreach (resync_due[p]) resync_due[p] = 1'b1;
     model.core_reset();
     begin
       string state;
@@ -1169,46 +1173,33 @@ class lub_scoreboard;
     foreach (queues[q]) queues[q] = '{default: 0};
     lossless_drops  = 0;
     admission_drops = 0;
-    foreach (resync_frames[p]) begin
-      resync_frames[p] = 0;
-      resync_bytes[p] = 0;
-      oversize_excess[p] = 0;
+    foreach (keep_fault_bytes[p]) begin
+      keep_fault_bytes[p] = 0;
       bad_frames[p] = 0;
     end
     foreach (model.frames[id]) begin
       lub_model_frame result;
       lub_outcome outcome;
       bit dropped;
+      int counted_bytes;
       result = model.frames[id];
       if (result.reset_era != count_era) continue;
+
+      // an oversize frame and the fragment discarded after a reset count 9,216 bytes at most
+      counted_bytes = result.length > MaxFrame ? MaxFrame : result.length;
+      ports[result.port].rx_frames++;
+      ports[result.port].rx_bytes += counted_bytes;
       if (result.status == FRAME_RESYNC) begin
         ports[result.port].rx_errors++;
-        resync_frames[result.port]++;
-        resync_bytes[result.port] += result.length;
         continue;
       end
-      if (result.status == FRAME_OVERSIZE) oversize_excess[result.port] += result.length - MaxFrame;
-      if (result.status == FRAME_TKEEP) oversize_excess[result.port] += result.length;
-      ports[result.port].rx_frames++;
-      ports[result.port].rx_bytes += result.length;
+
+      // bad frames count in RX_DROPS and in no queue
       if (result.status != FRAME_OK) begin
         ports[result.port].rx_errors++;
+        ports[result.port].rx_drops++;
         bad_frames[result.port]++;
-
-        // which bad frames reach admission is open, so each may or may not count as a drop
-        ports[result.port].rx_drops_extra++;
-        if (result.status == FRAME_TKEEP) begin
-          // a tkeep fault can hide header bytes, so any queue of the direction may be named
-          for (int q = 0; q < NumQueues; q++) begin
-            if (is_ru(result.port) == (q >= 64)) queues[q].drop_frames_extra++;
-          end
-        end else begin
-          foreach (result.outcomes[i]) begin
-            if (result.outcomes[i].drop == DROP_NONE) begin
-              queues[result.outcomes[i].charge_queue].drop_frames_extra++;
-            end
-          end
-        end
+        if (result.status == FRAME_TKEEP) keep_fault_bytes[result.port] += counted_bytes;
         continue;
       end
       if (result.verdict == VERDICT_DROP && result.drop == DROP_ADMISSION) begin
@@ -1223,12 +1214,6 @@ class lub_scoreboard;
       end
       if (result.verdict == VERDICT_DROP) begin
         ports[result.port].rx_drops++;
-
-        // a classification drop may be counted against the unicast queue its entry names
-        if (result.outcomes.size() > 0 && result.outcomes[0].entry.kind == KIND_UNICAST &&
-            result.outcomes[0].entry.dest < NumQueues) begin
-          queues[result.outcomes[0].entry.dest].drop_frames_extra++;
-        end
         continue;
       end
       dropped = result.delivered_copies == 0 && result.flushed.size() == 0;
@@ -1259,13 +1244,6 @@ class lub_scoreboard;
         ports[result.port].rx_drops_extra++;
         if (outcome.entry.kind == KIND_UNICAST) queues[outcome.charge_queue].drop_frames_extra++;
         else queues[outcome.charge_queue].either_bytes += result.length;
-        foreach (result.outcomes[i]) begin
-          entry_t entry;
-          entry = result.outcomes[i].entry;
-          if (result.outcomes[i].drop != DROP_NONE && entry.kind == KIND_UNICAST &&
-              entry.dest < NumQueues)
-            queues[entry.dest].drop_frames_extra++;
-        end
       end
       if (result.delivered_copies + result.flushed.size() < result.copies_left &&
           result.verdict == VERDICT_ADMIT && !quiet) begin

@@ -409,7 +409,6 @@ class lub_test_review_reset_cut_frame extends lub_test_review;
     tail.port = 0;
     tail.bytes_per_beat = 8;
     tail.id = next_frame_id();
-    tail.resync = 1'b1;
     tail.tuser = 1'b0;
     for (int i = accepted * 8; i < big.data.size(); i++) tail.data.push_back(big.data[i]);
     for (int b = accepted; b < big.keeps.size(); b++) begin
@@ -426,9 +425,9 @@ class lub_test_review_reset_cut_frame extends lub_test_review;
     if (cycle_seen(8, big.id) >= 0) fail("port 8 sent the frame cut by the core reset");
     if (seen_ids[8].size() != 12)
       fail($sformatf("port 8 sent %0d frames after the reset, expected 12", seen_ids[8].size()));
-    // the short frame after the tail is a runt, which RX_DROPS may also count
+    // the short frame after the tail is a runt
     env.expect_reg(port_reg(0, PortRxErrors), 2, '1, "RX_ERRORS (tail and short frame)");
-    env.check_counters(10'h100, env.queues_of(10'h100));
+    env.check_counters(10'h101, env.queues_of(10'h100));
     env.check_empty();
   endtask
 endclass
