@@ -474,6 +474,7 @@
       admin_gates = data[15:8];
       blur(from, to + GatePassCycles);
       if (!enable) begin
+        if (pending) code = GATE_CODE_REFUSED_DISABLED;
         running = 1'b0;
         pending = 1'b0;
         step_pending = 1'b0;

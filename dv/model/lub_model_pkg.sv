@@ -588,7 +588,7 @@ package lub_model_pkg;
       else if (addr == RegLosslessClasses) lossless_classes = data[7:0];
       else if (addr == RegHistBinWidth) hist_bin_width = data[15:0];
       else if (addr == RegStageKey) stage_key = data & 32'h000F_FFFF;
-      else if (addr == RegStageDest) stage_dest = data & 32'h80FF_7F03;
+      else if (addr == RegStageDest) stage_dest = data & 32'h80F7_7F03;
       else if (addr == RegPortEnable) shadow.port_enable = data[9:0];
       else if (addr >= RegQueueEnable0 && addr < RegQueueEnable0 + 12) begin
         index = (addr - RegQueueEnable0) / 4;
