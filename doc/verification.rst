@@ -6,7 +6,7 @@ The top-level testbench drives every port of ``lub_top`` and checks what comes o
 Testbench
 ---------
 
-The top module ``tb`` instantiates ``lub_top`` with the four build parameters, a core clock of 2.5 ns and an asynchronous register clock of 7 ns. Every run starts the design from a random state and runs with assertions on. The components are classes in ``lub_tb_pkg`` on virtual interfaces.
+The top module ``tb`` instantiates ``lub_top`` with the four build parameters, a core clock of 2.5 ns and an asynchronous register clock of 7 ns, or of 10 ns when a test asks for it. Every run starts the design from a random state and runs with assertions on. The components are classes in ``lub_tb_pkg`` on virtual interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -347,6 +347,37 @@ The tests of the time-aware gates run every MAC at line rate, so that the wire t
      - A core or register reset under a running schedule, and an access in the first cycle after it.
 
 The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
+
+The repair tests check one rule each of the specification. The first four also run on the lean build, as lean_repair_apb_core_reset, lean_repair_apb_reg_reset, lean_repair_drop_frames and lean_repair_fragment_bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - repair_apb_core_reset
+     - A register clock of 10 ns. Reads of ID and of STATUS, each cut by a core reset asserted between two core edges at one of the 48 core cycles after its setup phase, with a wait for INIT_DONE after each.
+     - Every read completes with its value and OKAY (INIT_DONE set for STATUS) or with PSLVERR and zero read data, and both outcomes occur.
+   * - repair_apb_reg_reset
+     - Traffic on every port while writes of PP_THRESH, QUEUE_QUANTUM and, in the full build, QUEUE_SHAPER_RATE are each cut by a register-domain reset at one of the 48 core cycles after their setup phase.
+     - The register written holds its old value or the value written, both outcomes occur, and every configuration and gate register that the model predicts reads its value, counters and an empty buffer.
+   * - repair_drop_frames
+     - On DU port 8, PCP 0 to disabled queue 0 and PCP 1 to uplink queue 70. Frames of RU port 3 and DU port 9 after a commit disables both. A bad frame of each of the six kinds to queue 2, then six 9,216-byte frames into queue 2 at alpha code 0 while its priority is paused.
+     - RX_DROPS and DROP_FRAMES after each part, and at least one drop for lack of a budget.
+   * - repair_fragment_bytes
+     - After a core reset, fragments of 160 and 9,400 bytes on RU ports 0 and 1 and of 200 and 9,600 bytes on DU ports 8 and 9 presented while the ports initialize, and on RU port 2 the tail of a 320-byte frame cut by the reset, followed by the driver's short frame. Then traffic.
+     - RX_FRAMES, RX_BYTES, RX_ERRORS and RX_DROPS of these ports before the traffic.
+   * - repair_gate_disable_code
+     - A change 50 ms ahead pending on RU port 3, and on DU port 9 after a second CONFIG_CHANGE refused with REFUSED_PENDING, then GATE_CTRL.ENABLE cleared on each.
+     - CHANGE_STATUS ten cycles later, GATE_EVENTS.REFUSED and IRQ_STATUS.GATE_REFUSED clear after the cancel.
+   * - repair_stage_dest_mask
+     - STAGE_DEST written with its reserved bit 19, then every writable register of the register map written with all ones and with all zeros and restored. STAGE_CMD, COMMIT and CONFIG_CHANGE start an action and are not written. The classes are lossless while PP_THRESH is written, because a zero XOFF threshold raises XOFF at once.
+     - The read-back equals the fields of the register map, and a register that a write clears reads zero.
+   * - repair_hold_disable
+     - RU port 5 with PREEMPT 0x1FF and a list of set 0xFF, set-and-hold 0x80 and set-and-release 0xFF entries (2,000, 30,000 and 2,000 ns), then GATE_CTRL.ENABLE cleared while hold is high.
+     - Hold low within 4 cycles of the end of the write and low from then on.
 
 Targets
 -------

@@ -16,6 +16,9 @@ interface lub_apb_if (
   logic        pslverr;
   logic        irq;
 
+  // pclk at 10 ns in place of 7 ns
+  bit          slow_clock;
+
   // a falling edge at the start resets the asynchronous flops before the first clock
   initial begin
     presetn = 1'b1;

@@ -1120,6 +1120,7 @@ endclass
 `include "lub_tests_drr.svh"
 `include "lub_tests_preempt.svh"
 `include "lub_tests_gates.svh"
+`include "lub_tests_repairs.svh"
 
 function automatic lub_test make_test(string name, lub_env env);
   lub_test_review_pcp_remap review_pcp_remap;
@@ -1343,6 +1344,9 @@ function automatic lub_test make_test(string name, lub_env env);
     return make_vholds_test(name, env);
     "hold_staged_removal", "mcast_residence_uplink": return make_vcases_test(name, env);
     "drr_long": return make_drr_test(name, env);
+    "repair_apb_core_reset", "repair_apb_reg_reset", "repair_drop_frames", "repair_fragment_bytes",
+        "repair_gate_disable_code", "repair_stage_dest_mask", "repair_hold_disable":
+    return make_repair_test(name, env);
     "pre_remap_stall", "pre_early_last", "pre_strict_pause", "pre_mac_modes", "pre_commit_25g",
         "pre_throughput", "pre_drr_shares", "pre_reset_core", "pre_reset_reg", "pre_drain",
         "pre_registers":

@@ -22,7 +22,10 @@ module tb #(
   end
 
   always #1.25 clk = ~clk;
-  always #3.5 pclk = ~pclk;
+  always begin
+    if (apb.slow_clock) #5 pclk = ~pclk;
+    else #3.5 pclk = ~pclk;
+  end
 
   always @(negedge clk) cycle_count <= cycle_count + 1;
 
