@@ -6,7 +6,7 @@ The top-level testbench drives every port of ``lub_top`` and checks what comes o
 Testbench
 ---------
 
-The top module ``tb`` instantiates ``lub_top`` with the four build parameters, a core clock of 2.5 ns and an asynchronous register clock of 7 ns. Every run starts the design from a random state and runs with assertions on. The components are classes in ``lub_tb_pkg`` on virtual interfaces.
+The top module ``tb`` instantiates ``lub_top`` with the four build parameters, a core clock of 2.5 ns and an asynchronous register clock of 7 ns, or of 10 ns when a test asks for it. Every run starts the design from a random state and runs with assertions on. The components are classes in ``lub_tb_pkg`` on virtual interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +39,7 @@ The top module ``tb`` instantiates ``lub_top`` with the four build parameters, a
    * - ``lub_env``
      - Builds and starts the components, resets, register calls checked against the model, configuration plans, drain, counter and empty-buffer checks, and a watchdog that stops a run after 20,000 cycles without progress or past its cycle limit.
 
-Each frame carries the ingress port and a unique frame number in its source MAC address, so that every egress frame is matched to its stimulus. After every core reset each ingress driver sends one short frame first, which the model expects to be discarded and counted in RX_ERRORS.
+Each frame carries the ingress port and a unique frame number in its source MAC address, so that every egress frame is matched to its stimulus. After every core reset each ingress driver sends one short frame first, of 16 bytes on an RU port and 64 bytes on a DU port unless the test sets another size. The scoreboard takes the first frame that ends on a port after a core reset as the fragment that the port discards, and counts it as one frame in RX_FRAMES and RX_ERRORS with up to 9,216 of its bytes in RX_BYTES.
 
 MAC merge sublayer
 ------------------
@@ -107,7 +107,7 @@ Where the order is free
 
 The interface specification leaves some outcomes open, and the model then accepts any of them.
 
-* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. When both epochs place a copy on the port of its first copy, that choice can be wrong, so a later copy on a port that only the other epoch names moves the frame to the other epoch, and so does the counter check when the frame has sent every copy of the other epoch and not of its own. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy or drops it at classification, when the copy may have been refused, or when the frame has sent no copy and admission may have dropped it. Such a frame with no copy sent also counts in RX_DROPS either way, and in DROP_FRAMES of a unicast queue that it names.
+* A frame whose first beat falls between the write of COMMIT and the reading of its result may take either epoch. Its classification is taken from the epoch whose queue keeps the order. When both epochs place a copy on the port of its first copy, that choice can be wrong, so a later copy on a port that only the other epoch names moves the frame to the other epoch, and so does the counter check when the frame has sent every copy of the other epoch and not of its own. A copy that a drain flushes counts in ENQ_FRAMES and DEQ_FRAMES of its queue either way when the frame may have taken an epoch that makes no such copy or drops it at classification, when the copy may have been refused, or when the frame has sent no copy and admission may have dropped it. Such a frame with no copy sent also counts in RX_DROPS either way, and in DROP_FRAMES of its queue when it is unicast.
 * Frames of different ingress ports that meet in one queue may leave in either order, so order is checked per ingress port and per flow only.
 * A copy is decided in the model at the end of its frame and held until it has left the port, while the design decides it at the first cell and holds it until it is selected. A copy is therefore taken for certain only with a margin of 2 copies under its budgets, and refused for certain only with a margin of 4 copies over them after every copy that may have been refused is set aside. Otherwise either outcome is accepted, and such a copy is held in the model until it leaves, until a later frame of its ingress port leaves its queue before it, which shows it refused, or, after a drain, until it is settled as refused. The copy tests check exact counts that their own stimulus gives.
 * A frame that has sent one copy was admitted, so a drain waits for its other copies that were not possibly refused, whatever the model expected of its admission. A drain also waits for a copy that may have been refused and for a frame that admission may have dropped and that has sent no copy, until every port they may leave has taken no beat for 1,024 cycles, because a port idles for a cycle or two between frames.
@@ -123,7 +123,7 @@ The interface specification leaves some outcomes open, and the model then accept
 * A frame of a flow remapped in the same epoch may wait in a hold while other frames of its new queues pass it, so per-queue order and the residence bound are not checked for it. Per-flow order is checked on every egress port, for the copies of a multicast destination as for unicast frames.
 * The share of each deficit round-robin queue is compared with its weight and with the model serving the same frames, not the cycle-level order of the queues.
 * XOFF must rise within 64 cycles of the beat that completes the cell reaching the threshold, never before it. Its fall is checked only after the drain.
-* Counters that the specification leaves open take a range: RX_FRAMES and RX_BYTES may include the discarded fragment after a reset, RX_BYTES of an oversize frame may stop at the cut and that of a tkeep-fault frame at the fault, and RX_DROPS and DROP_FRAMES may count bad frames that reached admission and classification drops of a unicast entry.
+* RX_BYTES of a frame with a tkeep fault may stop at the fault.
 
 Tests
 -----
@@ -347,6 +347,37 @@ The tests of the time-aware gates run every MAC at line rate, so that the wire t
      - A core or register reset under a running schedule, and an access in the first cycle after it.
 
 The review tests add directed cases: review_pcp_remap (a PCP entry remapped from a paused queue to another queue under traffic, and a flow on the PCP fallback given its first flow entry, with arrival order checked on the egress port), review_pause_after_select (a lossless frame taken from its queue behind a 9,216-byte frame on the wire, then its priority paused 40 cycles after its last beat with more than 7,000 bytes of the long frame still to go, or the port disabled by a commit instead), review_mcast_drain (multicast copies waiting on a paused port while another member port is drained), review_reset_cut_frame (a core reset in the middle of a 9,216-byte frame, the tail sent after the reset and counted in RX_ERRORS, then normal frames) and review_partition_change (lossy traffic filling pool 0 while one reservation grows and another shrinks below its occupancy, RESV_PENDING set and then clear, no lossless drop).
+
+The repair tests check one rule each of the specification. The first four also run on the lean build, as lean_repair_apb_core_reset, lean_repair_apb_reg_reset, lean_repair_drop_frames and lean_repair_fragment_bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - repair_apb_core_reset
+     - A register clock of 10 ns. Reads of ID and of STATUS, each cut by a core reset asserted between two core edges at one of the 48 core cycles after its setup phase, with a wait for INIT_DONE after each.
+     - Every read completes with its value and OKAY (INIT_DONE set for STATUS) or with PSLVERR and zero read data, and both outcomes occur.
+   * - repair_apb_reg_reset
+     - Traffic on every port while writes of PP_THRESH, QUEUE_QUANTUM and, in the full build, QUEUE_SHAPER_RATE are each cut by a register-domain reset at one of the 48 core cycles after their setup phase.
+     - The register written holds its old value or the value written, both outcomes occur, and every configuration and gate register that the model predicts reads its value, counters and an empty buffer.
+   * - repair_drop_frames
+     - On DU port 8, PCP 0 to disabled queue 0 and PCP 1 to uplink queue 70. Frames of RU port 3 and DU port 9 after a commit disables both. A bad frame of each of the six kinds to queue 2, then six 9,216-byte frames into queue 2 at alpha code 0 while its priority is paused.
+     - RX_DROPS and DROP_FRAMES after each part, and at least one drop for lack of a budget.
+   * - repair_fragment_bytes
+     - After a core reset, fragments of 160 and 9,400 bytes on RU ports 0 and 1 and of 200 and 9,600 bytes on DU ports 8 and 9 presented while the ports initialize, and on RU port 2 the tail of a 320-byte frame cut by the reset, followed by the driver's short frame. Then traffic.
+     - RX_FRAMES, RX_BYTES, RX_ERRORS and RX_DROPS of these ports before the traffic.
+   * - repair_gate_disable_code
+     - A change 50 ms ahead pending on RU port 3, and on DU port 9 after a second CONFIG_CHANGE refused with REFUSED_PENDING, then GATE_CTRL.ENABLE cleared on each.
+     - CHANGE_STATUS ten cycles later, GATE_EVENTS.REFUSED and IRQ_STATUS.GATE_REFUSED clear after the cancel.
+   * - repair_stage_dest_mask
+     - STAGE_DEST written with its reserved bit 19, then every writable register of the register map written with all ones and with all zeros and restored. STAGE_CMD, COMMIT and CONFIG_CHANGE start an action and are not written. The classes are lossless while PP_THRESH is written, because a zero XOFF threshold raises XOFF at once.
+     - The read-back equals the fields of the register map, and a register that a write clears reads zero.
+   * - repair_hold_disable
+     - RU port 5 with PREEMPT 0x1FF and a list of set 0xFF, set-and-hold 0x80 and set-and-release 0xFF entries (2,000, 30,000 and 2,000 ns), then GATE_CTRL.ENABLE cleared while hold is high.
+     - Hold low within 4 cycles of the end of the write and low from then on.
 
 Targets
 -------
