@@ -789,7 +789,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The unit compares the time of day 8 ns ahead of the rise to cover its pipeline at the core clock, which is too little for larger advances. The bounded proof of hold on lub_gate is not made, because the unit has no reduced size.
    * - \-
      - A PP_THRESH write with an XOFF threshold of 0 raises XOFF at once on a DU port-priority of a lossy class, through its copy state, whose PP_COPIES of 0 has reached the threshold.
-     - The specification gives the copy state to every port-priority of a DU port and does not say whether a lossy one has it, and software keeps the thresholds between 1 and the XOFF threshold. repair_stage_dest_mask saw it and makes its classes lossless while it writes PP_THRESH. Not traced further.
+     - The specification gives the copy state to every port-priority of a DU port and does not say whether a lossy one has it, nor a lower limit of the XOFF threshold. repair_stage_dest_mask saw it and makes its classes lossless while it writes PP_THRESH. Not traced further.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented. Cells are still written into that bank at that rate, so ingress slows and does not stop, and free cells return to the other banks as egress reads them. The allocator unit tests leave the last free cells in one bank, and no top-level test does.
