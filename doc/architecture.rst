@@ -83,7 +83,7 @@ Unit notes
 * Writes are steered to the idle bank with the most free cells. A write whose bank cannot be written in its cycle waits one cycle in the direction's holding register. When the free cells are concentrated in one bank, the write path stalls for at most five cycles in a row, and the merge FIFOs absorb it.
 * The queue manager keeps two frame registers per queue, the head and one look-ahead frame, refilled from the descriptor and frame-link memories one read per cycle per direction. One queue can be popped in two consecutive cycles and then every other cycle.
 * The scheduler takes each queue's frame count as well as its head, because the head register is briefly invalid after a pop while the look-ahead refills. Strict priority and deficit refills are decided on backlogged queues, so such a gap neither lets a lower strict queue ahead nor refills deficits early.
-* Each egress port keeps its selected frames in a FIFO of two frames per queue rather than one per class, so a selected frame of a paused priority holds back only its own queue. A queue whose FIFO is full is shown to its scheduler as if its head were not ready, so that the selection needs no check of room after the scheduler's choice. The start takes the highest-priority strict head that may start, and otherwise the next other head in round-robin order. The look-ahead adds the beats of the frames started and not yet sent to those of the selected frames of unpaused priorities, each term capped at the threshold, so the sum is 7 bits wide. The comparison is registered to keep the sum out of the selection path, so the look-ahead stays closed in the cycle after a selection and in the cycle a pause is cleared, which makes it open a cycle late at worst and never early.
+* Each egress port keeps its selected frames in a FIFO of two frames per queue rather than one per class, so a selected frame of a paused priority holds back only its own queue. A queue whose FIFO is full is shown to its scheduler as if its head were not ready, so that the selection needs no check of room after the scheduler's choice. The start takes the highest-priority strict head that may start, and otherwise the next other head in round-robin order. The look-ahead adds the beats of the frames started and not yet sent to those of the selected frames of unpaused priorities, each term capped at the threshold, so the sum is 7 bits wide. The comparison is registered to keep the sum out of the selection path, so the look-ahead stays closed in the cycle after a selection and in the cycle a pause is cleared, which makes it open a cycle late at worst and never early. Each transmit unit registers the pause states of its ports on entry, as lub_top does for the schedulers, so that both see a change in the same cycle and no logic outside the unit reaches the start pick.
 * With preemption every egress port has an express and a preemptable stream. Each stream has its own cursor, egress FIFO, look-ahead sum and start arbiter, and the express stream alone starts strict frames. The FIFOs of selected frames stay per queue and are shared by the two streams, with each entry tagged with its stream. The read engine grants the lossless express streams first, then the other express streams, then the preemptable streams, each group in round robin. Preemptable streams filling their FIFOs would otherwise take enough reads in a plain round robin to leave an uplink express frame without a beat at line rate. The two streams of a port sit side by side in the round robin, so that with the preemptable streams idle it grants in the same order as a build without them.
 * Read data comes back tagged with its port only. The read engine keeps the stream of every accepted read in a FIFO of four entries, which is enough because the reads of a direction return in order and at most three are in flight.
 * Each scheduler keeps the current stream of each queue in a register, and a queue whose current stream differs from its configured one is not eligible. The read engine reports a queue busy on a stream while it has a frame selected there, or started there and not ended, counted by an up-down counter per queue and stream. These busy bits are registered before they cross to the schedulers and rise two cycles after a selection, so a scheduler also keeps the stream of a queue it selected in the cycle before. Each stream has its own round-robin pointer and refill. A strict queue waiting for its head holds the whole port for that cycle, as in a build without preemption.

@@ -273,7 +273,8 @@ module lub_top
   logic            [  NUM_PORTS-1:0][  NUM_PRIOS-1:0] pause_or_closed;
   logic            [  NUM_PORTS-1:0][            7:0] wire_overhead;
 
-  // pause states are registered on entry, so a change takes effect one cycle later
+  // Pause states are registered on entry for the schedulers, and the transmit units register
+  // theirs alike, so a change takes effect one cycle later on both sides.
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
       pause_q <= '0;
@@ -686,7 +687,7 @@ module lub_top
       .rdata_valid_i   (rdata_valid[DIR_UL]),
       .rdata_tag_i     (rdata_tag[DIR_UL]),
       .rdata_i         (rdata[DIR_UL]),
-      .pause_i         (pause_q[NUM_PORTS-1:NUM_RU]),
+      .pause_i         (du_pause_i),
       .port_enable_i   (port_enable_now[NUM_PORTS-1:NUM_RU]),
       .flush_valid_i   (flush_valid[DIR_UL]),
       .flush_queue_i   (UL_LQ_W'(flush_queue[DIR_UL] - lub_queue_t'(NUM_DL_QUEUES))),
@@ -754,7 +755,7 @@ module lub_top
       .rdata_valid_i   (rdata_valid[DIR_DL]),
       .rdata_tag_i     (rdata_tag[DIR_DL]),
       .rdata_i         (rdata[DIR_DL]),
-      .pause_i         (pause_q[NUM_RU-1:0]),
+      .pause_i         (ru_pause_i),
       .port_enable_i   (port_enable_now[NUM_RU-1:0]),
       .flush_valid_i   (flush_valid[DIR_DL]),
       .flush_queue_i   (DL_LQ_W'(flush_queue[DIR_DL])),

@@ -93,6 +93,7 @@ module lub_tx
 
   lub_frame_t  [NUM_OUT-1:0]                port_frame;
   logic        [NUM_OUT-1:0][NUM_PRIOS-1:0] room;
+  logic        [NUM_OUT-1:0][NUM_PRIOS-1:0] pause_q;
   logic        [NUM_OUT-1:0]                sel_req;
   logic        [NUM_OUT-1:0]                sel_strict_req;
   logic        [NUM_OUT-1:0]                sel_arb_req;
@@ -164,6 +165,16 @@ module lub_tx
     end
   end
 
+  // Pause states are registered on entry, as lub_top registers them for the schedulers, so that
+  // the start pick sees no logic outside the unit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_q <= '0;
+    end else begin
+      pause_q <= pause_i;
+    end
+  end
+
   // egress ports
   for (genvar p = 0; p < NUM_OUT; p++) begin : g_port
     logic [NUM_STREAMS-1:0][DATA_W-1:0] tdata;
@@ -191,7 +202,7 @@ module lub_tx
         .lookahead_ok_o   (lookahead_ok_o[p]),
         .queue_busy_o     (queue_busy_o[p*NUM_PRIOS+:NUM_PRIOS]),
         .active_o         (active[p]),
-        .pause_i          (pause_i[p]),
+        .pause_i          (pause_q[p]),
         .port_enable_i    (port_enable_i[p]),
         .flush_i          (port_flush[p]),
         .flush_prio_i     (flush_prio),

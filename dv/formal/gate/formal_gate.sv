@@ -145,6 +145,18 @@ module formal_gate
   lub_port_t                                  rd_tag;
   lub_port_t                                  rdata_tag;
 
+  // pause states registered on entry for the scheduler, as the top registers them; the transmit
+  // unit takes them as they come and registers them itself
+  logic [NUM_OUT-1:0][NUM_PRIOS-1:0] pause_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_q <= '0;
+    end else begin
+      pause_q <= pause_i;
+    end
+  end
+
   // the scheduler sees pause alone, so that it also selects queues whose gate is closed
   for (genvar p = 0; p < SCHED_PORTS; p++) begin : g_sched
     lub_queue_cfg_t [NUM_PRIOS-1:0] queue_cfg;
@@ -171,7 +183,7 @@ module formal_gate
         .head_valid_i  (head_valid[p*NUM_PRIOS+:NUM_PRIOS] & room[p*NUM_PRIOS+:NUM_PRIOS]),
         .head_len_i    (head_len_i[p*NUM_PRIOS+:NUM_PRIOS]),
         .queue_frames_i(queue_frames[p*NUM_PRIOS+:NUM_PRIOS]),
-        .pause_i       (pause_i[p]),
+        .pause_i       (pause_q[p]),
         .queue_enable_i(queue_enable_i[p*NUM_PRIOS+:NUM_PRIOS]),
         .port_enable_i (port_enable_i[p]),
         .queue_cfg_i   (queue_cfg),
@@ -727,7 +739,7 @@ module formal_gate
         need = front_len[w] + overhead;
         fits = prior.open[w] && (need + ahead[EXPRESS] <= bytes_t'(prior.room[w]));
         too_long = need > bytes_t'(prior.longest[w]);
-        held_back[w] = view.check && front_strict[w] && !pause_i[p][w]
+        held_back[w] = view.check && front_strict[w] && !pause_q[p][w]
             && (!view.open[w] || !(fits || (too_long && prior.open[w] && (ahead[EXPRESS] == '0))));
       end
     end

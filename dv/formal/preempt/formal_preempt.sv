@@ -85,6 +85,18 @@ module formal_preempt
   lub_port_t                                  rd_tag;
   lub_port_t                                  rdata_tag;
 
+  // pause states registered on entry for the scheduler, as the top registers them; the transmit
+  // unit takes them as they come and registers them itself
+  logic [NUM_OUT-1:0][NUM_PRIOS-1:0] pause_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_q <= '0;
+    end else begin
+      pause_q <= pause_i;
+    end
+  end
+
   for (genvar p = 0; p < SCHED_PORTS; p++) begin : g_sched
     lub_queue_cfg_t [NUM_PRIOS-1:0] queue_cfg;
     lub_port_cfg_t                  port_cfg;
@@ -109,7 +121,7 @@ module formal_preempt
         .head_valid_i  (head_valid[p*NUM_PRIOS+:NUM_PRIOS] & room[p*NUM_PRIOS+:NUM_PRIOS]),
         .head_len_i    (head_len_i[p*NUM_PRIOS+:NUM_PRIOS]),
         .queue_frames_i(queue_frames[p*NUM_PRIOS+:NUM_PRIOS]),
-        .pause_i       (pause_i[p]),
+        .pause_i       (pause_q[p]),
         .queue_enable_i(queue_enable_i[p*NUM_PRIOS+:NUM_PRIOS]),
         .port_enable_i (port_enable_i[p]),
         .queue_cfg_i   (queue_cfg),

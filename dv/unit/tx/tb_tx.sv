@@ -99,6 +99,7 @@ module tb_tx
   logic                                                         rdata_valid;
   lub_port_t                                                    rdata_tag;
   logic         [ CELL_W-1:0]                                   rdata;
+  logic         [NUM_OUT-1:0][  NUM_PRIOS-1:0]                  pause_in;
   logic         [NUM_OUT-1:0][  NUM_PRIOS-1:0]                  pause;
   logic         [NUM_OUT-1:0]                                   port_enable;
   logic                                                         flush_valid;
@@ -162,7 +163,7 @@ module tb_tx
       .rdata_valid_i   (rdata_valid),
       .rdata_tag_i     (rdata_tag),
       .rdata_i         (rdata),
-      .pause_i         (pause),
+      .pause_i         (pause_in),
       .port_enable_i   (port_enable),
       .flush_valid_i   (flush_valid),
       .flush_queue_i   (flush_queue),
@@ -832,6 +833,8 @@ module tb_tx
       end
       enable_before = port_enable;
       pause_before  = pause;
+      // pause states registered on entry, as the top registers them for its schedulers
+      pause         = pause_in;
       note_disabled();
       #1;
     endtask
@@ -879,7 +882,7 @@ module tb_tx
       if (!pause_fixed && $urandom_range(99) < 2) begin
         int p = $urandom_range(NUM_OUT - 1);
         int prio = $urandom_range(NUM_PRIOS - 1);
-        pause[p][prio] = disturb ? !pause[p][prio] : 1'b0;
+        pause_in[p][prio] = disturb ? !pause_in[p][prio] : 1'b0;
       end
       if (disturb && $urandom_range(299) == 0) disable_waiting();
       for (int p = 0; p < NUM_OUT; p++) begin
@@ -907,7 +910,7 @@ module tb_tx
   task automatic drain();
     generate_traffic = 1'b0;
     disturb = 1'b0;
-    pause = '0;
+    pause_in = '0;
     while (outstanding() != 0 && cycle < int'(MAX_CYCLES) - 100) run(1);
     run(20);
   endtask
@@ -922,13 +925,13 @@ module tb_tx
     generate_traffic = 1'b0;
     disturb = 1'b0;
     line_rate = 1'b1;
-    pause = '0;
+    pause_in = '0;
     pause_fixed = 1'b1;
 
     sink_stop[0][0] = 1'b1;
     for (int i = 0; i < 24; i++) enqueue(PAUSED_PRIO, $urandom_range(512, 64));
     run(200);
-    pause[0][PAUSED_PRIO] = 1'b1;
+    pause_in[0][PAUSED_PRIO] = 1'b1;
     run(1);
     waiting = 0;
     foreach (by_first[key]) begin
@@ -961,7 +964,7 @@ module tb_tx
       fail("a frame of the paused priority left");
 
     // the pause lifts and the paused queue drains in its order
-    pause[0][PAUSED_PRIO] = 1'b0;
+    pause_in[0][PAUSED_PRIO] = 1'b0;
     pause_fixed = 1'b0;
     drain();
     if (sent_count(PAUSED_PRIO) != 24) fail("the paused queue did not drain");
@@ -977,7 +980,7 @@ module tb_tx
     generate_traffic = 1'b0;
     disturb = 1'b0;
     line_rate = 1'b1;
-    pause = '0;
+    pause_in = '0;
     pause_fixed = 1'b1;
     read_always = 1'b1;
     worst = 0;
@@ -1077,7 +1080,7 @@ module tb_tx
     generate_traffic = 1'b0;
     disturb = 1'b0;
     line_rate = 1'b1;
-    pause = '0;
+    pause_in = '0;
     pause_fixed = 1'b1;
     for (int q = 0; q < NUM_PRIOS; q++) preempt_mask[q] = (q < 4);
 
@@ -1215,6 +1218,7 @@ module tb_tx
     rdata_valid = 1'b0;
     rdata_tag = '0;
     rdata = '0;
+    pause_in = '0;
     pause = '0;
     port_enable = '1;
     enable_before = '1;
