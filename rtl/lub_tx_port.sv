@@ -157,7 +157,7 @@ module lub_tx_port
   assign room_o = ~full;
 
   // start and return checks
-  assign go = head_valid & ~head_marked & ~pause_i & {NUM_PRIOS{port_enable_i}};
+  assign go = head_valid & ~head_marked & ~pause_i;
   assign back = head_valid & (head_marked | {NUM_PRIOS{!port_enable_i}});
 
   // heads replaced at the last clock edge, whose gate check is formed anew
@@ -193,6 +193,7 @@ module lub_tx_port
         .init_done_i      (init_done_i),
         .now_i            (now_i),
         .go_i             (go & on_stream),
+        .enable_i         (port_enable_i),
         .head_frame_i     (head_frame),
         .head_strict_i    (head_strict),
         .held_i           (held_here),

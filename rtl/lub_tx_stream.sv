@@ -17,6 +17,7 @@ module lub_tx_stream
     input  logic        [       TS_W-1:0]          now_i,
     // heads of the selected frames on this stream
     input  logic        [  NUM_PRIOS-1:0]          go_i,
+    input  logic                                   enable_i,
     input  lub_frame_t  [  NUM_PRIOS-1:0]          head_frame_i,
     input  logic        [  NUM_PRIOS-1:0]          head_strict_i,
     input  logic        [  NUM_PRIOS-1:0]          held_i,
@@ -108,6 +109,8 @@ module lub_tx_stream
   logic        [    NUM_PRIOS-1:0] go;
   sum_t                            ahead_bytes;
   sum_t        [    NUM_PRIOS-1:0] frame_bytes;
+  sum_t        [    NUM_PRIOS-1:0] head_ahead;
+  sum_t        [    NUM_PRIOS-1:0] total_bytes;
   logic                            idle;
   logic        [    NUM_PRIOS-1:0] fits;
   logic        [    NUM_PRIOS-1:0] too_long;
@@ -158,17 +161,18 @@ module lub_tx_stream
     return (beats > pend_t'(AHEAD_MAX >> KEEP_IDX_W)) ? sum_t'(AHEAD_MAX) : sum_t'(beats) << KEEP_IDX_W;
   endfunction
 
-  // each check reads only some fields of the view
+  // Each check reads only some fields of the view. The caller sums bytes and queued, so that the
+  // frame length and the bytes ahead, both from registers, are added before the port's overhead.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic fits_view(lub_gate_view_t view, logic [PRIO_W-1:0] q, sum_t bytes,
-                                     sum_t queued);
+                                     sum_t queued, sum_t total);
     sum_t room;
     sum_t hold;
     logic whole;
     logic relieved;
     room = sum_t'(view.room[q]);
     hold = sum_t'(view.hold_bytes);
-    whole = (bytes + queued <= room);
+    whole = (total <= room);
     relieved = HOLD_RELIEF && view.active && view.relief[q] && (queued + hold <= room)
         && (bytes <= sum_t'(view.relief_room[q]) + hold);
     return view.open[q] && (whole || relieved);
@@ -207,7 +211,9 @@ module lub_tx_stream
   always_comb begin
     for (int q = 0; q < NUM_PRIOS; q++) begin
       frame_bytes[q] = sum_t'(head_frame_i[q].desc.len) + sum_t'(overhead_i);
-      fits[q] = fits_view(gate_i, PRIO_W'(q), frame_bytes[q], ahead_bytes);
+      head_ahead[q] = sum_t'(head_frame_i[q].desc.len) + ahead_bytes;
+      total_bytes[q] = head_ahead[q] + sum_t'(overhead_i);
+      fits[q] = fits_view(gate_i, PRIO_W'(q), frame_bytes[q], ahead_bytes, total_bytes[q]);
       too_long[q] = too_long_view(gate_i, PRIO_W'(q), frame_bytes[q]);
     end
   end
@@ -225,8 +231,7 @@ module lub_tx_stream
 
     always_comb begin
       for (int q = 0; q < NUM_PRIOS; q++) begin
-        below_ok[q] = below_view(gate_i, PRIO_W'(q), frame_bytes[q] + ahead_bytes, waiting,
-                                 head_strict_i);
+        below_ok[q] = below_view(gate_i, PRIO_W'(q), total_bytes[q], waiting, head_strict_i);
       end
     end
 
@@ -309,20 +314,25 @@ module lub_tx_stream
 
   // one-hot selects, with the flags that the read engine arbitrates on decoded per queue first
   always_comb begin
-    start_frame    = '0;
-    start_single   = 1'b0;
-    start_lossless = 1'b0;
+    start_frame  = '0;
+    start_single = 1'b0;
     for (int q = 0; q < NUM_PRIOS; q++) begin
       if (start_pick[q]) begin
-        start_frame    = start_frame | head_frame_i[q];
-        start_single   = start_single | head_single[q];
-        start_lossless = start_lossless | head_lossless[q];
+        start_frame  = start_frame | head_frame_i[q];
+        start_single = start_single | head_single[q];
       end
     end
   end
 
+  // The lossless flag is taken from the strict and round-robin picks apart, because the bits of
+  // the start pick drive the whole frame select and would slow the read arbitration.
+  assign start_lossless = strict_any ? ((strict_pick & head_lossless) != '0)
+      : ((other_pick & head_lossless) != '0);
+
   assign start_cells = start_frame.desc.cells;
-  assign start_ok = !active_q && (strict_any || other_any);
+
+  // the port enable stops a start after the pick, which keeps it out of the pick
+  assign start_ok = !active_q && enable_i && (strict_any || other_any);
   assign next_ok = active_q && !wait_q;
 
   assign start = grant_i && !active_q;
@@ -334,7 +344,9 @@ module lub_tx_stream
   // cell read request
   assign req_valid_o = !egress_full && (next_ok || start_ok);
   assign req_lossless_o = active_q ? acct_q.lossless : start_lossless;
-  assign req_ptr_o = active_q ? ptr_q : start_frame.first;
+  // The pointer of an idle stream on a disabled port stays zero, as the chain read address
+  // follows the first requester in a cycle without a grant.
+  assign req_ptr_o = active_q ? ptr_q : (enable_i ? start_frame.first : '0);
   assign req_last_o = active_q ? (left_q == FRAME_CELLS_W'(1)) : start_single;
   assign req_acct_o = active_q ? acct_q : start_frame.desc.acct;
   assign req_mcast_o = active_q ? mcast_q : start_frame.desc.mcast;
@@ -475,7 +487,9 @@ module lub_tx_stream
   `LUB_ASSERT(GateStartFits,
               start && gate_i.check |-> fits_view(
                   $past(gate_i), start_idx, sum_t'(start_frame.desc.len) + sum_t'($past(overhead_i)),
-                  ahead_bytes) || (idle && too_long_view(
+                  ahead_bytes,
+                  sum_t'(start_frame.desc.len) + sum_t'($past(overhead_i)) + ahead_bytes)
+                  || (idle && too_long_view(
                   $past(gate_i), start_idx, sum_t'(start_frame.desc.len) + sum_t'($past(overhead_i)))))
   `LUB_ASSERT(GateOverrunOnLongStart,
               overrun_o |-> start && idle && too_long_view(
