@@ -782,7 +782,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - With a control window of priority 7 on every port and every port at 85 % load, the design drops lossless frames that the reference model takes as surely admitted (frames 1603 and 2214 at seed 202), and the watchdog ends the run.
      - The reference model is at fault, not the design. The test gives class 7 a reservation of 1,024 cells with no headroom, and a 55-cell frame still arriving on another port had taken 45 of the last cells when the two frames ended, so the specification allows their drop. The model charges a lossless frame only at its last beat and did not count such cells. A correction of the model, which counts the cells of lossless frames still arriving as it already does for lossy ones, passed this test and the whole suite on its own branch and is not in this revision. With no headroom the test cannot check that no lossless frame is dropped.
    * - \-
-     - The closure of the time-aware gates is not done. No mutant rows are drawn over the lines that the gates add, the bounded proof of hold on lub_gate is not made, and make synth, make pnr of lub_gate and of the changed units, make gls and make equiv have not been run on this revision. VERSION therefore still reads 0x0001_0001.
+     - The closure of the time-aware gates is not done. No mutant rows are drawn over the lines that the gates add, the bounded proof of hold on lub_gate is not made, and lub_gate has neither a layout job of make pnr nor a job of make equiv, so its netlist is laid out and proved in no job of its own. VERSION therefore still reads 0x0001_0001.
      - The feature was built and verified first. lub_gate has no reduced size for a proof or a layout, and most of its registers are the per-port entry records and the stages of the view, which have not been measured by a make target.
    * - formal_gate_hold
      - When the time of day advances by more than 8 ns a cycle, hold rises one cycle later than the sample cycle plus three cycles of pipeline after its instant (seed 72: 223 late rises of 280). At 2 to 3 ns a cycle it rises on time or up to 8 ns early.
@@ -806,8 +806,8 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The downlink queue manager is proved in nine parts, its five largest submodules and three RAM wrapper sizes alone and lub_qm with them as black boxes, so make equiv proves the netlist that joins the netlists of the parts and not a flat netlist of the whole unit from one synthesis. Optimisation across the borders of the boxes is not exercised at full size.
      - As one job of 625,907 cells the proof needed most of its budget of 1,800 s and once ended with no answer (revision 63bba68). In parts the longest took 230 s of check time (make equiv, revision 30b00a5). A flat netlist of lub_qm with the downlink parameters is proved at the reduced size of its layout by make pnr-lub_qm-dl (CELLS=1024). The budget was not raised.
    * - \-
-     - The hold repair on the extracted routes (make pnr) aims at 10 ps at every end point, so it pads many that already met hold, with up to 2,365 buffers in lub_buf and 9,752 cells in lub_qm-dl, and 0.6 % more area in lub_cls. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
-     - The stock flow repairs no hold after the detailed route, and one margin for every unit was kept simple. lub_tx-dl ends at 9.9 ps, under the aim, after the touched nets are routed again (make pnr-lub_tx-dl, revision 96363f1).
+     - The hold repair on the extracted routes (make pnr) aims at 10 ps at every end point, so it pads many that already met hold, and the minimum input delay of 50 ps leaves every input path of a unit to be padded by the unit itself. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
+     - The stock flow repairs no hold after the detailed route, and one margin for every unit was kept simple. lub_qm-dl ends at 3.3 ps at BC, under the aim, after the touched nets are routed again (make pnr-lub_qm-dl, revision 3b2105f).
    * - \-
      - lub_buf and both queue managers are laid out only at a reduced size, lub_buf with 64 rows a bank (make pnr-lub_buf, ROWS=64, 111,321 cells and 64 macros), the uplink lub_qm with 1,024 buffer cells (make pnr-lub_qm, CELLS=1024, 37,919 cells and 128 macros) and the downlink one also with 1,024 buffer cells (make pnr-lub_qm-dl, CELLS=1024, 230,649 cells and 896 macros). At full size they have 215,569 cells with 1,024 macros, 70,308 cells with 2,048 macros and 625,907 cells.
      - The rows set only the macros and the row multiplexers of lub_buf, and its bank multiplexers and data registers for 1,024-bit cells stay at full size. No layout at full size was tried.
