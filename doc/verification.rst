@@ -788,6 +788,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - When the time of day advances by more than 8 ns a cycle, hold rises one cycle later than the sample cycle plus three cycles of pipeline after its instant (seed 72: 223 late rises of 280). At 2 to 3 ns a cycle it rises on time or up to 8 ns early.
      - The unit compares the time of day 8 ns ahead of the rise to cover its pipeline at the core clock, which is too little for larger advances. The bounded proof of hold on lub_gate is not made, because the unit has no reduced size.
    * - \-
+     - The gate-level run (make gls) checks 15 groups of control outputs for unknown values, and the hold outputs of the gates (ru_hold_o and du_hold_o) are not among them.
+     - The checked groups were set before the gates were added and have not been extended.
+   * - \-
      - A PP_THRESH write with an XOFF threshold of 0 raises XOFF at once on a DU port-priority of a lossy class, through its copy state, whose PP_COPIES of 0 has reached the threshold.
      - The specification gives the copy state to every port-priority of a DU port and does not say whether a lossy one has it, nor a lower limit of the XOFF threshold. repair_stage_dest_mask saw it and makes its classes lossless while it writes PP_THRESH. Not traced further.
    * - \-
@@ -797,14 +800,14 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - A staging replay or abort under lookups that keep every bucket read port busy pauses uplink classification for one cycle per logged bucket.
      - The replay shares the lookup read ports. With every RU port at line rate with 64-byte frames, cov_abort_load sees no ingress stall and no missed residence bound.
    * - \-
-     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 23.0 ps with no failing end point (make synth, revision 30b00a5), together with the routed timing of each unit alone in each of its parameter sets. Before repair the same netlist misses the clock by 4,767.5 ps at the slow corner over 26,140 end points, 17,939 of them in the downlink queue manager. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
+     - The timing of record of the full design is the synthesis tool's layout estimate, which meets 2,500 ps by 43 ps with no failing end point (make synth, revision 4a4aac4), together with the routed timing of each unit alone in each of its parameter sets. Before repair the same netlist misses the clock by 4,771.8 ps at the slow corner over 28,385 end points. The worst of those paths is three cells long, from the ring head of an allocator bank through an inverter driving 36 loads and a full adder to the write address of the bank's 32 register-file macros. The full design is not laid out, so no routed timing of the paths between units exists.
      - The figure before repair times unsized cells with no buffers, which no layout leaves, and the smaller macros of the RAM wrappers split each array into two to four times as many tiles, whose address and data fan-out is buffered only in repair. Two rounds of pipelining before that change took the figure before repair from -347.1 ps to -215.3 ps. Every unit laid out alone meets setup and hold at both corners (make pnr, revision 63bba68).
    * - \-
      - The synthesis tool gives paths by the layout estimate only for the whole design, at most four of each kind, so most units in the table of worst paths have only a lower bound by the estimate (105.6 ps), not a figure of their own.
      - No command of the tool times a chosen unit or end point by the estimate.
    * - \-
      - The downlink queue manager is proved in nine parts, its five largest submodules and three RAM wrapper sizes alone and lub_qm with them as black boxes, so make equiv proves the netlist that joins the netlists of the parts and not a flat netlist of the whole unit from one synthesis. Optimisation across the borders of the boxes is not exercised at full size.
-     - As one job of 625,907 cells the proof needed most of its budget of 1,800 s and once ended with no answer (revision 63bba68). In parts the longest took 230 s of check time (make equiv, revision 30b00a5). A flat netlist of lub_qm with the downlink parameters is proved at the reduced size of its layout by make pnr-lub_qm-dl (CELLS=1024). The budget was not raised.
+     - As one job of 625,907 cells the proof needed most of its budget of 1,800 s and once ended with no answer (revision 63bba68). In parts the longest took 166 s of check time (make equiv, revisions 3b2105f and 4a4aac4). A flat netlist of lub_qm with the downlink parameters is proved at the reduced size of its layout by make pnr-lub_qm-dl (CELLS=1024). The budget was not raised.
    * - \-
      - The hold repair on the extracted routes (make pnr) aims at 10 ps at every end point, so it pads many that already met hold, and the minimum input delay of 50 ps leaves every input path of a unit to be padded by the unit itself. Its removal of the wires of the touched nets does nothing under the router of the team, which has already taken those wires off, and has not been run under another OpenROAD build.
      - The stock flow repairs no hold after the detailed route, and one margin for every unit was kept simple. lub_qm-dl ends at 3.3 ps at BC, under the aim, after the touched nets are routed again (make pnr-lub_qm-dl, revision 3b2105f).
