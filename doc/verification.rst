@@ -676,7 +676,7 @@ The plusarg ``+MIX=N`` gives a test another frame mix under its registered seed.
 
 ``make mixes`` runs the 24 tests that send multicast frames over frame mixes 1 to 40 (``MIXES``) on three slots (``MIX_JOBS``), outside CI. They are the 22 such tests of the default build and lean_all_ports and lean_cov_classify, whose frames of multicast entries the lean build drops at classification, so that there no copy may leave and RX_DROPS counts them. On revision 107d334 all 960 runs passed, in 2,289 s with 12,691 s of processor time. On revision 9dff7fa, whose read engine of the RU ports registers its chain read, ``make mixes MIX_JOBS=7`` was stopped for time after 477 runs, all passed: all 40 mixes of all_ports, drain_port, lean_all_ports, mcast_drain_depth, mcast_drain_loaded, mcast_flood, mcast_remap_overlap, mcast_remap_to_group, mcast_remap_to_unicast, mcast_residence_uplink and review_mcast_drain, and 37 of mcast_remap_removed_fallback. The other 12 tests were not run over mixes on that revision. Two earlier runs found faults of the testbench, none of the design. On revision 02da4af, before a drain waited for the copies that the model does not count on, mcast_flood (the only test run there) failed under 10 of the 40 mixes, each time with copies of RU port 0 sent after its counters were computed. On revision 63cb77e, 14 of the 960 runs failed: seven of hold_removal_split, which counted appended frames before their port could send them, six of mcast_remap_to_unicast and mcast_remap_overlap, whose frames of the commit window the scoreboard gave the wrong epoch, and one of mcast_drain_loaded, whose flushed frame had been dropped at classification under the new epoch.
 
-A clean-clone run of ``.ci/run`` with an empty home folder on revision 502c843, the first build of the time-aware gates, took 33 minutes on eight processors. It passed make lint and make elab on both builds, make test (192 tests passed and 10 known failures, 827 s), make formal (61 proofs, 1,023 s) and make mutants (43 killed, 2 proved equivalent and 1 waived, 78 s). make coverage reached 98.8 % of the RTL's lines, 98.0 % of its branches and 240 of 261 cover points (1,388 s), but failed, because gate_step_forward stopped on the watchdog under Verilator, and it ended with 303 passed and 1 failed. Verilator had read the test's forward step of 3 s, an unsized literal, as a step back of 1.29 s, after which the gates rightly keep their states until the base time. With the literal sized the test passes on the simulator and under Verilator (make test) and is no longer left out of make coverage, which has not been run since. A clean-clone run of ``.ci/run`` with an empty home folder on revision 9dff7fa, with the registered chain read of the RU-port transmit unit, the copy-by-copy check and the frame mixes, ended with 263 passed and 0 failed in 24 minutes on eight processors: make lint and make elab on both builds, make test (157 tests, 943 s), make formal (55 proofs, 1,301 s) and make coverage (99.6 % of the RTL's lines, 98.5 % of its branches and 147 of 147 cover points, 1,346 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 80 s). The time on two processors was not measured. A clean-clone run of ``.ci/run`` with an empty home folder on revision 1b4d8e9, release 1.1, ended with 262 passed and 0 failed in 25 minutes on eight processors: make lint and make elab on both builds, make test (156 tests, 974 s), make formal (55 proofs, 976 s) and make coverage (99.6 % of the RTL's lines, 98.4 % of its branches and 147 of 147 cover points, 1,382 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 121 s). The time on two processors was not measured. A clean-clone run of ``.ci/run`` with an empty home folder on revision 98e54da, which adds adm_drop_pulses and the induction proofs of the mutants, ended with 212 passed and 0 failed in 30 minutes on eight processors: make test (120 tests, 1,091 s), make formal (53 proofs, 1,027 s) and make coverage (99.5 % of the RTL's lines, 98.5 % of its branches and 126 of 126 cover points, 1,487 s) side by side, then make mutants (31 killed, 2 proved equivalent and 1 waived, 105 s). A clean-clone run of ``.ci/run`` with an empty home folder on revision 2f7d55e, whose design, tests and proofs are those of the release, ended with 211 passed and 0 failed in 28 minutes on eight processors, six of them for its first 21 minutes while an equivalence job held the other two. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (850 s), all 53 proofs of make formal (1,377 s) and make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,479 s), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 228 s). An earlier clean-clone run of revision 63bba68, with the same design, tests and proofs, was held to two processors while layouts, synthesis and equivalence runs used the other six. It passed everything but mutant m032, whose equivalence check the kernel stopped at 14.2 GB (see Known issues), and took 80 minutes, with make coverage 4,581 s, make formal 2,405 s and make test 1,465 s side by side and make mutants 242 s after them. On the simulator recfg_random and recfg_epoch_wrap take about two minutes each, drr_long about one, and every other test under 35 s (make test, revision 63bba68). make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, and the unit tests not in its skip list.
+A clean-clone run of ``.ci/run`` with an empty home folder on revision 4a4aac4, with the repairs of the register bridge, the drop and fragment counters, the gate registers and the transmit unit, ended with 321 passed and 0 failed in 37 minutes on eight processors, shared with a synthesis, equivalence checks and gate-level runs. It passed make lint and make elab on both builds, make test (209 tests passed and 10 known failures, 1,367 s), make formal (61 proofs, 2,028 s) and make coverage (98.8 % of the RTL's lines, 98.0 % of its branches and 243 of 261 cover points, 2,105 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 97 s). A clean-clone run of ``.ci/run`` with an empty home folder on revision 502c843, the first build of the time-aware gates, took 33 minutes on eight processors. It passed make lint and make elab on both builds, make test (192 tests passed and 10 known failures, 827 s), make formal (61 proofs, 1,023 s) and make mutants (43 killed, 2 proved equivalent and 1 waived, 78 s). make coverage reached 98.8 % of the RTL's lines, 98.0 % of its branches and 240 of 261 cover points (1,388 s), but failed, because gate_step_forward stopped on the watchdog under Verilator, and it ended with 303 passed and 1 failed. Verilator had read the test's forward step of 3 s, an unsized literal, as a step back of 1.29 s, after which the gates rightly keep their states until the base time. With the literal sized the test passes on the simulator and under Verilator (make test) and is no longer left out of make coverage. A clean-clone run of ``.ci/run`` with an empty home folder on revision 9dff7fa, with the registered chain read of the RU-port transmit unit, the copy-by-copy check and the frame mixes, ended with 263 passed and 0 failed in 24 minutes on eight processors: make lint and make elab on both builds, make test (157 tests, 943 s), make formal (55 proofs, 1,301 s) and make coverage (99.6 % of the RTL's lines, 98.5 % of its branches and 147 of 147 cover points, 1,346 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 80 s). The time on two processors was not measured. A clean-clone run of ``.ci/run`` with an empty home folder on revision 1b4d8e9, release 1.1, ended with 262 passed and 0 failed in 25 minutes on eight processors: make lint and make elab on both builds, make test (156 tests, 974 s), make formal (55 proofs, 976 s) and make coverage (99.6 % of the RTL's lines, 98.4 % of its branches and 147 of 147 cover points, 1,382 s) side by side, then make mutants (43 killed, 2 proved equivalent and 1 waived, 121 s). The time on two processors was not measured. A clean-clone run of ``.ci/run`` with an empty home folder on revision 98e54da, which adds adm_drop_pulses and the induction proofs of the mutants, ended with 212 passed and 0 failed in 30 minutes on eight processors: make test (120 tests, 1,091 s), make formal (53 proofs, 1,027 s) and make coverage (99.5 % of the RTL's lines, 98.5 % of its branches and 126 of 126 cover points, 1,487 s) side by side, then make mutants (31 killed, 2 proved equivalent and 1 waived, 105 s). A clean-clone run of ``.ci/run`` with an empty home folder on revision 2f7d55e, whose design, tests and proofs are those of the release, ended with 211 passed and 0 failed in 28 minutes on eight processors, six of them for its first 21 minutes while an equivalence job held the other two. It passed make lint and make elab on both builds, all 119 tests of make test on the simulator (850 s), all 53 proofs of make formal (1,377 s) and make coverage (99.4 % of the RTL's lines, 98.4 % of its branches and 126 of 126 cover points, 1,479 s), all run side by side, and then make mutants (34 rows killed, waived or proved equivalent, 228 s). An earlier clean-clone run of revision 63bba68, with the same design, tests and proofs, was held to two processors while layouts, synthesis and equivalence runs used the other six. It passed everything but mutant m032, whose equivalence check the kernel stopped at 14.2 GB (see Known issues), and took 80 minutes, with make coverage 4,581 s, make formal 2,405 s and make test 1,465 s side by side and make mutants 242 s after them. On the simulator recfg_random and recfg_epoch_wrap take about two minutes each, drr_long about one, and every other test under 35 s (make test, revision 63bba68). make coverage runs the top-level tests on both builds under Verilator, all but throughput, recfg_random, recfg_epoch_wrap, drr_long and the tests listed under Known issues, and the unit tests not in its skip list.
 
 In the run of revision 2f7d55e the tests below gave frames of either admission outcome, drr_long because its ports are oversubscribed, (``METRIC uncertain_frames``) or commits of either hold outcome (``METRIC hold_uncertain``). Every other top-level test gave zero for both.
 
@@ -839,7 +839,7 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - drr_long keeps DU port 8 oversubscribed only through the monitor's random tready at 50 %, and shows the backlog of the queues under test by QUEUE_FRAMES samples every 4,096 cycles, not in every cycle. It compares bytes a window with the model, not the order of service.
      - The 512-bit egress takes beats faster than 100G, so eight RU ports at line rate cannot keep it backlogged. The queue of priority 5 that is not under test can move where a round starts, so the model's order is printed and not checked.
    * - \-
-     - The last make coverage run (revision 122cc4e) reached 99.6 % of lines, 98.4 % of branches and 147 of 147 cover points. Unhit in rtl/ remain the false arms of the four shaper, four multicast and one preemption build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, three arms of the remap holds, one of them the downlink direction, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
+     - The last make coverage run (revision 4a4aac4) reached 98.8 % of lines, 98.0 % of branches and 243 of 261 cover points. The 18 bins not hit are all of the gates: in the gate unit testbench the refused CYCLE, INTERVAL and LENGTH codes, a change at a future base time and a step back (cg_change and cg_step, whose tests fail as known issues and are left out), and at the top level the DONE code, seven bins of the cross of codes with the port kind, two bins of a cut entry with hold, the last entry with hold, operation code 3 and a forward step while a change is pending (gate_cg). The unhit lines and branches of rtl/ were listed one by one on revision 122cc4e, at 99.6 % and 98.4 %, and not since. Unhit there were the false arms of the four shaper, four multicast and one preemption build conditions and one case default in lub_csr_cfg, counter saturation, the lookup hold-off in lub_cls, the refused read grant in lub_cls_stage, and ten points outside the registers and classification (a FIFO flush, three arms of the remap holds, one of them the downlink direction, one tkeep pattern of egress, out-of-range reads of three RAM models, a lossless copy return and a full ingress cell FIFO).
      - The false arm of each condition on MCAST_EN, SHAPER_EN or PREEMPT_EN cannot be taken in the default build, and the lean build, where it would be taken when lean_cov_csr writes those registers, gave no count for it. Whether Verilator removes the constant condition there before it places its counters was not checked. Saturation needs 2^32 events. The hold-off and the refused grant were not reached by a staging replay and abort with every RU port sending 64-byte frames at line rate (cov_abort_load).
    * - \-
      - Verilator 5.052 keeps one register for the ``$past`` of matching arguments in the copies of a generate loop, so an assertion on ``$past`` or ``$stable`` of a signal declared inside the loop checks the wrong copy under Verilator. FlushHeld of the flush unit was affected and is written on the indexed ports.
