@@ -584,36 +584,7 @@ Gate-level simulation
 
 Each of the RU and DU rows counts as two groups and each APB output as one, 15 in all. The data outputs (tdata, tkeep, tuser, PRDATA) are not checked, as they may be unknown while their valid is low.
 
-``make synth`` and ``make gls`` on revision 63bba68 (1,859,469 cells, of which 355,733 registers and 6,501 macros), gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Cycles
-     - Unknown before reset
-     - Checked cycles with an unknown control output
-     - Wall time
-     - Peak memory
-   * - smoke_ul
-     - passed
-     - 14,005
-     - 11 of 11 groups
-     - 0 of 12,939
-     - 463 s
-     - 4.2 GB
-   * - smoke_dl (``GLS_TEST=smoke_dl``)
-     - passed
-     - 12,759
-     - 11 of 11 groups
-     - 0 of 11,693
-     - 429 s
-     - 4.3 GB
-
-The two ran one after the other, each on one simulator thread on a machine shared with other jobs, under the target's limit of 8 GB of virtual memory. Each test delivered its 16 frames and matched the counters and the histogram. smoke_ul took the same 14,005 cycles as on the RTL, and smoke_dl was not run on the RTL beside it.
-
-``make synth`` on revision 87c1e79, release 1.1 with frame preemption (1,977,543 cells, of which 391,080 registers), and ``make gls`` on its netlist with the testbench of revision e877c0b, which adds the preemptable tvalid and tlast of both port kinds to the checked groups, gave these results. The two ran side by side, each on one simulator thread, under the same limit.
+``make synth`` and ``make gls`` on revision 4a4aac4 (2,271,072 cells, of which 454,891 registers and 6,707 macros) gave these results. The RAM wrappers of that netlist tile fakeregfile_64x64, fakeregfile_32x46 and fakeram7_64x256.
 
 .. list-table::
    :header-rows: 1
@@ -630,42 +601,17 @@ The two ran one after the other, each on one simulator thread on a machine share
      - 14,005
      - 15 of 15 groups
      - 0 of 12,939
-     - 598 s
-     - 4.5 GB
+     - 1,065 s
+     - 4.1 GB
    * - smoke_dl (``GLS_TEST=smoke_dl``)
      - passed
      - 12,759
      - 15 of 15 groups
      - 0 of 11,693
-     - 640 s
-     - 4.4 GB
+     - 675 s
+     - 4.1 GB
 
-``make synth`` on revision 30b00a5, whose read engine of the RU ports registers its chain read (1,972,199 cells, of which 391,148 registers), and ``make gls`` on its netlist, gave the results below. The two ran side by side, each on one simulator thread, under the same limit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Cycles
-     - Unknown before reset
-     - Checked cycles with an unknown control output
-     - Wall time
-     - Peak memory
-   * - smoke_ul
-     - passed
-     - 14,005
-     - 15 of 15 groups
-     - 0 of 12,939
-     - 690 s
-     - 4.9 GB
-   * - smoke_dl (``GLS_TEST=smoke_dl``)
-     - passed
-     - 12,759
-     - 15 of 15 groups
-     - 0 of 11,693
-     - 510 s
-     - 4.4 GB
+The two ran one after the other, each on one simulator thread, beside make ci and equivalence checks on eight processors, under the target's limit of 8 GB of virtual memory. smoke_ul took the same 14,005 cycles as on the RTL.
 
 Running
 -------
