@@ -328,7 +328,7 @@ The wire overhead is not charged to the deficit, so shares are in frame bytes. A
 
 A frame is started when its first cell is read. Each stream selects further lower-class frames only while the beats it still has to send are below its own look-ahead threshold of 8 beats. In a cycle where both streams could select a round-robin frame, the express stream selects. Lossless (strict) frames are started first, so a lossless frame waits behind at most one lower-class frame already started. Selected frames of a paused priority are not counted in the beats still to send. Pause and port enable are checked again when a selected frame is started. A selected frame of a paused priority waits, and one of a disabled port or a flushed queue is returned to the buffer unsent. A waiting frame holds back only later frames of its own queue, so the other priorities of the port are selected and started on either stream as if it were not there. Each stream starts its own frames. Among the selected frames of the queues on a stream that may start, a strict frame starts first, highest priority first, and the others start in round-robin order of their queues. A frame that has started is always sent whole on its stream.
 
-On egress, the beats of a frame are sent back to back on its stream while the MAC takes the beats of the port's two streams together at no more than the port's line rate (see Residence time). A MAC that takes them faster can see tvalid low between two beats of a frame. tkeep is all ones except on the last beat. tuser carries on the first beat of every frame, on either stream, the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535. Every frame of either stream is counted in the residence-time histogram. TX_FRAMES and TX_BYTES count the frames of the express stream, and TXP_FRAMES and TXP_BYTES those of the preemptable stream.
+On egress, the beats of a frame are sent back to back on its stream while the MAC takes the beats of the port's two streams together at no more than the port's line rate, that is, over any run of cycles no more than the bytes of the line rate plus one beat (see Residence time). A MAC that takes them faster can see tvalid low between two beats of a frame. tkeep is all ones except on the last beat. tuser carries on the first beat of every frame, on either stream, the residence time, the number of core cycles from the cycle in which the frame's last beat was accepted at ingress to the cycle in which its first beat is first presented at egress, saturating at 65,535. Every frame of either stream is counted in the residence-time histogram. TX_FRAMES and TX_BYTES count the frames of the express stream, and TXP_FRAMES and TXP_BYTES those of the preemptable stream.
 
 Transmit streams
 ~~~~~~~~~~~~~~~~

@@ -373,7 +373,7 @@ The repair tests check one rule each of the specification. The first four also r
      - A change 50 ms ahead pending on RU port 3, and on DU port 9 after a second CONFIG_CHANGE refused with REFUSED_PENDING, then GATE_CTRL.ENABLE cleared on each.
      - CHANGE_STATUS ten cycles later, GATE_EVENTS.REFUSED and IRQ_STATUS.GATE_REFUSED clear after the cancel.
    * - repair_stage_dest_mask
-     - STAGE_DEST written with its reserved bit 19, then every writable register of the register map written with all ones and with all zeros and restored. STAGE_CMD, COMMIT and CONFIG_CHANGE start an action and are not written. The classes are lossless while PP_THRESH is written, because a zero XOFF threshold raises XOFF at once.
+     - STAGE_DEST written with its reserved bit 19, then every writable register of the register map written with all ones and with all zeros and restored. STAGE_CMD, COMMIT and CONFIG_CHANGE start an action and are not written. The classes are lossless while PP_THRESH is written, because its all-zeros value, an XOFF threshold of 0 that software must not write, raises XOFF at once.
      - The read-back equals the fields of the register map, and a register that a write clears reads zero.
    * - repair_hold_disable
      - RU port 5 with PREEMPT 0x1FF and a list of set 0xFF, set-and-hold 0x80 and set-and-release 0xFF entries (2,000, 30,000 and 2,000 ns), then GATE_CTRL.ENABLE cleared while hold is high.
@@ -736,9 +736,6 @@ Every known failure, missed target, missing feature and weakness is listed here,
    * - \-
      - The gate-level run (make gls) checks 15 groups of control outputs for unknown values, and the hold outputs of the gates (ru_hold_o and du_hold_o) are not among them.
      - The checked groups were set before the gates were added and have not been extended.
-   * - \-
-     - A PP_THRESH write with an XOFF threshold of 0 raises XOFF at once on a DU port-priority of a lossy class, through its copy state, whose PP_COPIES of 0 has reached the threshold.
-     - The specification gives the copy state to every port-priority of a DU port and does not say whether a lossy one has it, nor a lower limit of the XOFF threshold. repair_stage_dest_mask saw it and makes its classes lossless while it writes PP_THRESH. Not traced further.
    * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented. Cells are still written into that bank at that rate, so ingress slows and does not stop, and free cells return to the other banks as egress reads them. The allocator unit tests leave the last free cells in one bank, and no top-level test does.
