@@ -737,6 +737,9 @@ Every known failure, missed target, missing feature and weakness is listed here,
      - The gate-level run (make gls) checks 15 groups of control outputs for unknown values, and the hold outputs of the gates (ru_hold_o and du_hold_o) are not among them.
      - The checked groups were set before the gates were added and have not been extended.
    * - \-
+     - No test checks that the beats of a frame leave back to back while the MAC keeps within the line rate.
+     - The testbench MAC at line rate takes a beat while no more than two beats of bytes wait for the wire, so it can run ahead of the line rate by more than the one beat of that rule, and without line rate it takes beats as fast as they are offered. Every test therefore accepts tvalid low between two beats of a frame.
+   * - \-
      - When every free cell sits in one bank, the two directions together write 0.36 to 0.40 cells per cycle into it, and ingress is stalled.
      - Grants are steered by free-cell count so that this is rare, but it is not prevented. Cells are still written into that bank at that rate, so ingress slows and does not stop, and free cells return to the other banks as egress reads them. The allocator unit tests leave the last free cells in one bank, and no top-level test does.
    * - \-
